@@ -1,0 +1,393 @@
+Algorithm specification
+=======================
+
+This document defines what Tupiza-IMD computes, exactly enough that a model
+written from it alone produces the same syntax and reconstruction bit for bit.
+Terms follow the HEVC specification (ITU-T H.265), which is cited by clause.
+Where a rule is the standard's, only the clause is named.
+
+The current build codes every CU as a 16x16 CU with one 16x16 luma transform
+block, DC prediction for luma and the derived (DM) chroma mode, so chroma is DC
+as well. The rules below are written for the general case where it costs no
+extra words, and the section on the current search states what is restricted.
+
+Samples
+-------
+
+A picture has width ``W`` and height ``H`` in luma samples, 4:2:0 chroma and a
+coded bit depth ``BD`` of 8 or 10. Internally every sample is 10 bits wide and
+holds a value in ``0 .. 2^BD - 1``.
+
+Source samples are converted as follows, where ``s10`` is a P010 word shifted
+right by 6 and ``s8`` an 8-bit planar sample.
+
+============  ===========================  =========================
+Format        ``BD`` = 10                  ``BD`` = 8
+============  ===========================  =========================
+P010          ``s10``                      ``min((s10 + 2) >> 2, 255)``
+8-bit planar  ``s8 << 2``                  ``s8``
+============  ===========================  =========================
+
+Memory layout
+~~~~~~~~~~~~~
+
+P010 has a luma plane of 16-bit little-endian words, sample ``(x, y)`` at
+``BASE_Y + y * STRIDE_Y + 2 * x``, and one interleaved chroma plane, Cb of
+``(x, y)`` at ``BASE_CB + y * STRIDE_C + 4 * x`` and Cr two bytes after it.
+8-bit planar has three planes, ``BASE_Y + y * STRIDE_Y + x``,
+``BASE_CB + y * STRIDE_C + x`` and ``BASE_CR + y * STRIDE_C + x``. The sample
+value of a P010 word is its top ten bits.
+
+CTUs and padding
+~~~~~~~~~~~~~~~~
+
+The picture is covered by ``ceil(W / 64) x ceil(H / 64)`` CTUs, processed in
+raster order. The source CTU at ``(cx, cy)`` holds 64x64 luma and two 32x32
+chroma arrays. A position outside the picture takes the value of the picture
+sample at the clamped position, ``min(x, W - 1)`` and ``min(y, H - 1)`` for
+luma and ``min(x, W/2 - 1)`` and ``min(y, H/2 - 1)`` for chroma.
+
+The downsampled CTU is the rounded mean of every 2x2 group of the padded CTU,
+``d(x, y) = (s(2x, 2y) + s(2x+1, 2y) + s(2x, 2y+1) + s(2x+1, 2y+1) + 2) >> 2``,
+giving 32x32 luma and two 16x16 chroma arrays.
+
+QP and lambda
+-------------
+
+Every CTU carries a luma QP ``QpY`` in ``0 .. 51``, which is the picture's QP
+in the current build. Chroma QPs follow clause 8.6.1 with
+``qPi = Clip3(-QpBdOffsetC, 57, QpY + offset)`` and the 4:2:0 mapping table,
+where ``offset`` is the picture's Cb or Cr offset and
+``QpBdOffsetC = 6 * (BD - 8)``. The quantizer uses ``Qp' = Qp + 6 * (BD - 8)``
+for both components.
+
+Every CTU reads its rate tables from the bank its picture names. The lambdas
+of a CTU are the table entries at its ``QpY``, scaled for the bit depth:
+
+* ``lambda_rdo = LAMBDA_RDO[QpY] << (2 * (BD - 8))``
+* ``lambda_rmd = LAMBDA_RMD[QpY] << (BD - 8)``
+
+Both table entries are unsigned with 8 fraction bits. Bit costs are unsigned
+with 4 fraction bits (1/16 bit). A rate ``R`` is a sum of bit costs, so the
+products below carry 12 fraction bits, which are dropped.
+
+* Rough cost: ``Jrmd = SATD + ((lambda_rmd * Rmode) >> 12)``
+* RD cost: ``J = D + ((lambda_rdo * R) >> 12)``
+
+Reference samples
+-----------------
+
+A block of size ``N`` at ``(xB, yB)`` in its component plane uses the
+``4N + 1`` neighbours ``p(-1, y)`` for ``y = -1 .. 2N - 1`` and ``p(x, -1)``
+for ``x = 0 .. 2N - 1``.
+
+Availability
+~~~~~~~~~~~~
+
+A neighbour is available when it lies inside the component plane and its luma
+position is already coded: the CTU holding it precedes the current CTU in
+raster order, or it lies in the current CTU and its 4x4 luma block comes
+earlier in z-scan order than the 4x4 luma block at the top-left of the current
+block. For chroma the luma position is twice the chroma position. This is the
+rule of clause 6.4.1 with one slice and one tile per picture.
+
+Values
+~~~~~~
+
+The encoder takes available neighbours from its own reconstruction. The rough
+search in tpz_rmd takes them from the padded original samples instead, under
+the same availability rule, so its results never depend on the encoder.
+
+Substitution follows clause 8.4.4.2.2. When no neighbour is available every
+reference is ``1 << (BD - 1)``. Otherwise the scan runs from ``p(-1, 2N-1)`` up
+to ``p(-1, -1)`` and on from ``p(0, -1)`` to ``p(2N-1, -1)``, the first
+available value replaces ``p(-1, 2N-1)`` if that one is unavailable, and every
+other unavailable sample copies its predecessor in the scan.
+
+Smoothing follows clause 8.4.4.2.3 for luma only. It is off for DC and for
+4x4 blocks. Otherwise ``minDistVerHor = min(|mode - 26|, |mode - 10|)`` is
+compared with 7, 1 and 0 for 8x8, 16x16 and 32x32 blocks and the [1 2 1]
+filter applies when it is larger. For a 32x32 block with the picture's strong
+smoothing bit set, the bilinear filter replaces it when
+``|p(-1,-1) + p(2N-1,-1) - 2 * p(N-1,-1)| < (1 << (BD - 5))`` and the same
+holds for the left column.
+
+Prediction
+----------
+
+Planar, DC and angular prediction follow clauses 8.4.4.2.4 to 8.4.4.2.6. For
+DC, ``dcVal = (sum of p(x, -1) for x < N + sum of p(-1, y) for y < N + N) >>
+(log2(N) + 1)``. For luma blocks smaller than 32x32 the first row and column
+are filtered: ``pred(0, 0) = (p(-1, 0) + 2 * dcVal + p(0, -1) + 2) >> 2``,
+``pred(x, 0) = (p(x, -1) + 3 * dcVal + 2) >> 2`` for ``x > 0`` and
+``pred(0, y) = (p(-1, y) + 3 * dcVal + 2) >> 2`` for ``y > 0``. Chroma DC is
+``dcVal`` everywhere.
+
+Rough search
+------------
+
+tpz_rmd scores each candidate mode of a luma PU on original samples. For a 4x4
+PU the distortion is the 4x4 Hadamard SATD, for larger PUs the sum over its 8x8
+blocks of the 8x8 Hadamard SATD, and a 64x64 PU is scored as its four 32x32
+quadrants, each predicted from its own references.
+
+* ``SATD4 = (sum |H4 * E * H4'| + 1) >> 1``
+* ``SATD8 = (sum |H8 * E * H8'| + 2) >> 2``
+
+``E`` is original minus prediction and ``H4`` and ``H8`` are Hadamard matrices
+with entries of plus and minus one. The sum of absolute values does not depend
+on the order of their rows.
+
+``Rmode`` is the luma mode cost (see Rate) with the most probable modes derived
+from the best rough modes of the left and above PUs of the same size, under the
+rules of the MPM section and with original-sample neighbours.
+
+Candidates of a PU are kept sorted by ``Jrmd``, lower first, and among equal
+costs the lower mode number first. The candidate store entry of a PU holds the
+first ``count`` modes. In the current build every 16x16 PU inside the picture
+has one candidate, DC, and every other PU has none.
+
+Transform and quantization
+--------------------------
+
+The residual is original minus prediction.
+
+Forward transform
+~~~~~~~~~~~~~~~~~
+
+The forward transform uses the coefficient matrix ``M`` of clause 8.6.4.2
+(``transMatrix`` with the rows for the size, or the DST matrix for 4x4 luma).
+First every row of the residual is transformed, then every column:
+
+* ``t(y, u) = (sum over k of M(u, k) * r(y, k) + (1 << (s1 - 1))) >> s1`` with
+  ``s1 = log2(N) + BD - 9``
+* ``c(v, u) = (sum over k of M(v, k) * t(k, u) + (1 << (s2 - 1))) >> s2`` with
+  ``s2 = log2(N) + 6``
+
+The shifts are arithmetic and no intermediate value is clipped.
+
+Quantization
+~~~~~~~~~~~~
+
+With ``qbits = 14 + Qp' / 6 + (15 - BD - log2(N))``, the scale
+``Q = {26214, 23302, 20560, 18396, 16384, 14564}[Qp' % 6]`` and
+``offset = 171 << (qbits - 9)``, each level is
+
+``level = sign(c) * ((|c| * Q + offset) >> qbits)``
+
+clipped to ``-32768 .. 32767``. A block with any nonzero level has its coded
+block flag set.
+
+Reconstruction
+~~~~~~~~~~~~~~
+
+Dequantization follows clause 8.6.2 and 8.6.4.1 with flat scaling (``m = 16``):
+``d = Clip3(-32768, 32767, ((level * 16 * S[Qp' % 6] << (Qp' / 6)) + (1 <<
+(b - 1))) >> b)`` with ``S = {40, 45, 51, 57, 64, 72}`` and
+``b = BD + log2(N) - 5``.
+
+The inverse transform follows clause 8.6.4.2: columns first with a shift of 7
+and a clip of every intermediate to ``-32768 .. 32767``, then rows with a shift
+of ``20 - BD``. The reconstruction is ``Clip3(0, 2^BD - 1, pred + res)``, and a
+block whose levels are all zero reconstructs as its prediction.
+
+Distortion
+~~~~~~~~~~
+
+``D`` of a transform block is the sum of squared differences between the
+padded original and the reconstruction over the whole block.
+
+Rate
+----
+
+The bit costs are table entries, named here by their register index name.
+
+Levels of a transform block, each with ``a = |level|``:
+
+* ``a < 15``: ``COST[LEVEL0 + a]``
+* ``a >= 15``: ``COST[LEVEL0 + 15] + COST[LEVEL_ESC] * bitlen(a - 15)``, where
+  ``bitlen(0) = 0`` and ``bitlen(v) = floor(log2(v)) + 1``
+
+A luma transform block costs ``COST[CBF_LUMA0]`` when all its levels are zero
+and ``COST[CBF_LUMA1]`` plus the cost of all its levels otherwise. A chroma
+block costs the same with ``CBF_CHROMA0`` and ``CBF_CHROMA1``.
+
+A CU costs the sum of:
+
+* ``COST[SPLIT_CU0]`` or ``COST[SPLIT_CU1]`` for every split flag coded
+  before it (see Syntax)
+* ``COST[PART_2NX2N]`` or ``COST[PART_NXN]`` for an 8x8 CU
+* for every luma PU, ``COST[PREV_FLAG1] + COST[MPM_IDX0 + i]`` when its mode
+  is entry ``i`` of its MPM list, otherwise ``COST[PREV_FLAG0] +
+  COST[REM_MODE]``
+* ``COST[CHROMA_DM]`` for chroma index 4, otherwise ``COST[CHROMA_OTHER]``
+* ``COST[SPLIT_TU0]`` or ``COST[SPLIT_TU1]`` for every coded transform split
+  flag
+* the cost of each of its transform blocks
+
+The distortion of a CTU is the sum of ``D`` over all its coded transform
+blocks, and its rate the sum of the costs of its CUs. Both appear in the
+trailer of the CTU's syntax packet.
+
+Most probable modes
+-------------------
+
+The three MPMs of a PU follow clause 8.4.2. The left candidate is the luma mode
+of the PU covering ``(xPb - 1, yPb)`` and the above candidate that of
+``(xPb, yPb - 1)``. A candidate is DC when its position is unavailable or, for
+the above one, lies in the CTU row above. Equal candidates below 2 give
+``{planar, DC, 26}``, an equal angular candidate ``A`` gives
+``{A, 2 + ((A + 29) % 32), 2 + ((A - 1) % 32)}``, and different candidates
+give both plus planar, DC or 26, the first that is neither. A mode not in the
+list is coded as ``rem_intra_luma_pred_mode``, its number less the count of
+MPMs below it.
+
+The five chroma candidates are planar (index 0), 26 (1), 10 (2) and DC (3),
+with a candidate equal to the luma mode replaced by 34, and the luma mode
+itself (index 4).
+
+Coding structure
+----------------
+
+The syntax assumes these sequence parameter set values: 64x64 CTUs,
+``log2_min_luma_coding_block_size_minus3 = 0``, minimum transform 4x4, maximum
+transform 32x32, ``max_transform_hierarchy_depth_intra = 4``, no scaling
+lists, no transform skip, no PCM, one slice and one tile per picture.
+
+A split flag is coded for a CU of size ``S`` at ``(x, y)`` when ``S > 8`` and
+the CU lies wholly inside the picture. A CU that crosses the right or bottom
+edge is split without a flag, and a CU wholly outside is not coded.
+
+Current search
+~~~~~~~~~~~~~~
+
+In the current build the CTU is split down to 16x16 CUs, so the split flags are
+1 at 64x64 and 32x32 where coded, and 0 at 16x16. Every coded CU is 2Nx2N with
+luma mode DC and chroma index 4. Its transform tree is one 16x16 luma block
+(``split_transform_flag`` coded as 0) and one 8x8 block of each chroma
+component. Width and height must therefore be multiples of 16.
+
+Syntax stream
+-------------
+
+Each CTU is one packet of 64-bit beats. A typed beat has its record type in
+bits 63:60. Level beats carry no type and follow a residual record.
+
+Header (type 1)
+~~~~~~~~~~~~~~~
+
+======  ====================================================
+Bits    Field
+======  ====================================================
+63:60   1
+59:44   picture ID
+43:38   CTU column
+37:32   CTU row
+31:26   ``QpY``
+25:22   configuration tag
+21      first CTU of the picture
+20      last CTU of the picture
+19      ``BD`` is 10
+18:0    0
+======  ====================================================
+
+CU (type 2)
+~~~~~~~~~~~
+
+One record per coded CU in z-scan order.
+
+======  ====================================================
+Bits    Field
+======  ====================================================
+63:60   2
+59:57   CU column in the CTU, in 8-sample units
+56:54   CU row in the CTU, in 8-sample units
+53:52   ``log2(size) - 3``
+51:49   number of split flags coded before this CU, 0 to 4
+48:45   their values, the first coded in bit 45
+44      ``part_mode`` is NxN
+43:41   ``intra_chroma_pred_mode``
+40:35   PU 0: bit 40 ``prev_intra_luma_pred_flag``, bits 39:35
+        ``mpm_idx`` or ``rem_intra_luma_pred_mode``
+34:29   PU 1, as PU 0
+28:23   PU 2, as PU 0
+22:17   PU 3, as PU 0
+16:0    0
+======  ====================================================
+
+The split flags of a CU are those coded since the previous CU record or the
+start of the CTU, in order: one for each enclosing CU first entered since then
+and the CU's own. Only PU 0 is used by a 2Nx2N CU, and unused PU fields are 0.
+
+Transform tree node (type 3)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+One record per node of each CU's transform tree, in the order of clause
+7.3.8.8, following the CU record.
+
+======  ====================================================
+Bits    Field
+======  ====================================================
+63:60   3
+59:56   column in the CTU, in 4-sample luma units
+55:52   row in the CTU, in 4-sample luma units
+51:49   ``log2(size)``, 2 to 5
+48:46   ``trafoDepth``
+45      ``split_transform_flag`` coded
+44      ``split_transform_flag``
+43      ``cbf_cb`` coded
+42      ``cbf_cb``
+41      ``cbf_cr`` coded
+40      ``cbf_cr``
+39      ``cbf_luma`` coded (leaf nodes)
+38      ``cbf_luma``
+37:0    0
+======  ====================================================
+
+Residual (type 4)
+~~~~~~~~~~~~~~~~~
+
+One record per coded transform block, after its leaf node, luma first, then
+Cb, then Cr.
+
+======  ====================================================
+Bits    Field
+======  ====================================================
+63:60   4
+59:58   component, 0 luma, 1 Cb, 2 Cr
+57:55   ``log2(size)``
+54:51   column in the CTU, in 4-sample units of the component
+50:47   row in the CTU, in 4-sample units of the component
+46:0    0
+======  ====================================================
+
+``N * N / 4`` level beats follow in raster order of the block, four levels a
+beat, level ``k`` of the beat in bits ``16k + 15 .. 16k`` as a two's-complement
+16-bit value. The entropy coder applies its own scan.
+
+Trailer (type F)
+~~~~~~~~~~~~~~~~
+
+======  ====================================================
+Bits    Field
+======  ====================================================
+63:60   F
+59:24   distortion of the CTU
+23:0    rate of the CTU, 1/16 bit units
+======  ====================================================
+
+The trailer is the last beat of the packet and carries ``tlast``.
+
+Reconstruction stream
+---------------------
+
+Each CTU is one packet: the same header beat as on the syntax stream, then the
+reconstructed samples of the part of the CTU inside the picture. With
+``w = min(64, W - 64 * cx)`` and ``h = min(64, H - 64 * cy)``, the luma rows
+``0 .. h - 1`` come first, each as ``w / 4`` beats, then the ``h / 2`` Cb rows
+and the ``h / 2`` Cr rows of ``w / 8`` beats each. Sample ``k`` of a beat is in
+bits ``16k + 15 .. 16k``, zero-extended, leftmost sample in ``k = 0``. The last
+sample beat carries ``tlast``.
+
+On both streams ``tuser[0]`` is set on every beat of the first CTU's packet of
+a picture and ``tuser[1]`` marks an abort beat.

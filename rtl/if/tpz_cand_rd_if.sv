@@ -1,0 +1,13 @@
+// Candidate store read port and half release, tpz_tree into tpz_rmd
+interface tpz_cand_rd_if;
+  import tpz_pkg::*;
+
+  logic en;
+  logic half;
+  logic [PuIdxW-1:0] pu;
+  cand_t rdata;
+  logic release_valid;
+
+  modport reader(output en, output half, output pu, output release_valid, input rdata);
+  modport store(input en, input half, input pu, input release_valid, output rdata);
+endinterface

@@ -1,0 +1,24 @@
+// Two-port RAM wrapper, one read and one write port, read data one cycle after the request
+module tpz_ram_1r1w #(
+    parameter int unsigned Depth = 64,
+    parameter int unsigned Width = 32,
+    localparam int unsigned AddrW = $clog2(Depth)
+) (
+    input  logic             clk,
+    input  logic             wr_en,
+    input  logic [AddrW-1:0] wr_addr,
+    input  logic [Width-1:0] wr_data,
+    input  logic             rd_en,
+    input  logic [AddrW-1:0] rd_addr,
+    output logic [Width-1:0] rd_data
+);
+
+  // Behavioural array; a read of the address written in the same cycle returns the old word
+  logic [Width-1:0] mem[Depth];
+
+  always_ff @(posedge clk) begin
+    if (wr_en) mem[wr_addr] <= wr_data;
+    if (rd_en) rd_data <= mem[rd_addr];
+  end
+
+endmodule

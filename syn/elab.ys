@@ -1,0 +1,10 @@
+# Elaboration checks: no latch, no combinational loop, no undriven or multiply driven net
+read_slang -f rtl/tpz.f --top tpz_top
+hierarchy -check -top tpz_top
+proc
+opt_clean
+select -assert-none t:$dlatch t:$adlatch t:$dlatchsr t:$sr
+flatten
+opt_clean
+check -assert -noinit
+stat

@@ -108,7 +108,8 @@ Smoothing follows clause 8.4.4.2.3 for luma only. It is off for DC and for
 4x4 blocks. Otherwise ``minDistVerHor = min(|mode - 26|, |mode - 10|)`` is
 compared with 7, 1 and 0 for 8x8, 16x16 and 32x32 blocks and the [1 2 1]
 filter applies when it is larger. For a 32x32 block with the picture's strong
-smoothing bit set, the bilinear filter replaces it when
+smoothing bit set (a per-picture setting of the full search, off in the
+current build), the bilinear filter replaces it when
 ``|p(-1,-1) + p(2N-1,-1) - 2 * p(N-1,-1)| < (1 << (BD - 5))`` and the same
 holds for the left column.
 
@@ -288,8 +289,12 @@ Bits    Field
 21      first CTU of the picture
 20      last CTU of the picture
 19      ``BD`` is 10
-18:0    0
+18:14   Cb QP offset of the picture, two's complement
+13:9    Cr QP offset of the picture, two's complement
+8:0     0
 ======  ====================================================
+
+The offsets let a decoder find the chroma QPs from the stream alone.
 
 CU (type 2)
 ~~~~~~~~~~~
@@ -303,7 +308,7 @@ Bits    Field
 59:57   CU column in the CTU, in 8-sample units
 56:54   CU row in the CTU, in 8-sample units
 53:52   ``log2(size) - 3``
-51:49   number of split flags coded before this CU, 0 to 4
+51:49   number of split flags coded before this CU, 0 to 3
 48:45   their values, the first coded in bit 45
 44      ``part_mode`` is NxN
 43:41   ``intra_chroma_pred_mode``
@@ -323,7 +328,8 @@ Transform tree node (type 3)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 One record per node of each CU's transform tree, in the order of clause
-7.3.8.8, following the CU record.
+7.3.8.8, following the CU record. A flag that is not coded has its value bit
+at 0.
 
 ======  ====================================================
 Bits    Field
@@ -347,8 +353,8 @@ Bits    Field
 Residual (type 4)
 ~~~~~~~~~~~~~~~~~
 
-One record per coded transform block, after its leaf node, luma first, then
-Cb, then Cr.
+One record per transform block whose coded block flag is set, after its leaf
+node, luma first, then Cb, then Cr.
 
 ======  ====================================================
 Bits    Field
@@ -391,3 +397,70 @@ sample beat carries ``tlast``.
 
 On both streams ``tuser[0]`` is set on every beat of the first CTU's packet of
 a picture and ``tuser[1]`` marks an abort beat.
+
+Abort beat (type A)
+~~~~~~~~~~~~~~~~~~~
+
+An abort closes the open packet of each stream with one abort beat carrying
+``tlast``, or sends the beat as a packet of its own when no packet is open.
+Both streams carry the same fields.
+
+======  ====================================================
+Bits    Field
+======  ====================================================
+63:60   A
+59:44   picture ID of the oldest picture not yet released
+43      that ID is valid
+42:0    0
+======  ====================================================
+
+The abort cancels the named picture and every later one on both streams.
+Pictures released before the abort are complete and valid, even when one
+stream had finished a picture and the other had not. When no picture was in
+flight the valid bit is clear. The current build does not abort yet.
+
+Rules of the full search
+------------------------
+
+The rules below are part of the specification for the full search, which the
+current build does not run yet. They are settled here because they change
+what the model computes.
+
+Rough candidate list
+~~~~~~~~~~~~~~~~~~~~
+
+At the shallowest depth of a region's range the list is the two seed modes,
+planar, DC, and then 10, 26, 2, 18, 34, 6, 14, 22 and 30 in that order,
+skipping repeats, until it holds the cap for the PU size. At deeper depths it
+is the parent's best and second-best rough modes, planar, DC, the modes one
+away from each parent mode, the modes two away, and then the best rough modes
+of the left, above, above-left, above-right and below-left PUs, skipping
+repeats, until it holds the cap. Mode ``m - 1`` of mode 2 is 34 and mode
+``m + 1`` of mode 34 is 2, and planar and DC have no neighbours. The list is
+filled up to the cap, never only up to the RDO count, so a smooth PU inside an
+angular quadrant still scores planar and DC.
+
+Half SATD for large PUs
+~~~~~~~~~~~~~~~~~~~~~~~
+
+For 64x64 and 32x32 PUs the rough SATD sums only the 8x8 blocks whose column
+and row indices in the PU have an even sum, half of the blocks, so the rough
+search of two large depths fits its share of the CTU period.
+
+Early RDO skip
+~~~~~~~~~~~~~~
+
+With ``n`` kept rough costs ``R``, the spread test compares the normalized
+standard deviation with ``alpha`` as
+``n * sum(R^2) - sum(R)^2 > alpha^2 * sum(R)^2``, with ``alpha^2`` a register
+in 16 fraction bits. When it holds, every candidate with ``n * R > sum(R)`` is
+dropped. The best candidate always survives.
+
+Transform split of 8x8 CUs
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Where the NxN partition of an 8x8 CU is tried, its 2Nx2N candidates are
+evaluated with one 8x8 transform block only, because the NxN chain already
+covers the 4x4 transform blocks at nearly the same cost. Where NxN is not
+tried, the RQT split of the first-ranked candidate starts with the unsplit
+candidates at the start of the CU.

@@ -1,0 +1,148 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had only the
+requirements and the plan, and a second reading of the plan added five cases.
+Each row gives the failing case, its severity, the fix now in the
+specification or the reason for none, and the test or run that covers it.
+"Planned" names a test in the test plan that the current build cannot run yet,
+because the feature it exercises is not built.
+
+Review of the plan
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - A CU that crosses the bottom or right picture edge must be split, but
+       a flat padded region could be given a depth range with no legal CU
+       (2160-row pictures, 1920x1080)
+     - serious
+     - tpz_pre clamps each region's range to the shallowest CU that fits in
+       the picture and marks outside regions empty, tpz_rmd skips PUs that
+       cross the edge
+     - top-level pictures ending mid-CTU (208x112) in ``make test``; the
+       8-sample edge cases (1920x1080, 200x120) are planned with the full
+       quadtree
+   * - 2
+     - The rough search read the above line while the encoder wrote it, so
+       its results followed stream stalls
+     - serious
+     - tpz_rmd is open-loop, with its own original above line and left
+       column written in its own CTU order
+     - ``make test``: the same pictures under two stall seeds and two read
+       latencies give identical streams, and one- and two-CTU-wide pictures
+   * - 3
+     - The row-QP queue could not tell an early update from a late one, and
+       a reused picture ID picked up an old update
+     - serious
+     - unique picture IDs among live entries, head-only processing with wait,
+       apply and drop rules, abort empties the queue
+     - planned: row-QP directed test
+   * - 4
+     - Abort had no defined end for ring entries, bank locks or PUSH, so a
+       second abort leaked entries
+     - serious
+     - abort is a state of tpz_ctl, PUSH refused and repeated abort ignored
+       until abort-done, everything cleared at abort-done
+     - planned: abort at every stage
+   * - 5
+     - One-CTU-wide 8-bit planar pictures need 128 bursts per CTU, 3,264
+       cycles at 200-cycle latency, longer than the CTU period
+     - serious
+     - contiguous rows are merged into longer bursts; with a 4 KB stride no
+       schedule within eight outstanding bursts meets the boundary target,
+       so the case is measured and listed as a known limit
+     - planned: boundary-idle measurement with packed and 4 KB-stride
+       pictures
+   * - 6
+     - An eight-entry ring left room for only two queued pictures while six
+       one-CTU pictures were in flight
+     - minor
+     - ten-entry ring with a 4-bit tag
+     - planned: queue test with one-CTU pictures
+   * - 7
+     - The 4x4 loop could not close in 9 cycles with the mode decision inside
+       it, and the cycle guard could not see chain time
+     - serious
+     - the next PU is predicted from both reconstructions of the current one,
+       two loop contexts, and the guard counts nominal elapsed time
+     - planned: cycles per CTU on 10-bit noise at QP 22, nominal count
+       against measured cycles, synthesis of tpz_rdo
+   * - 8
+     - There was no storage for a second 64x64 candidate
+     - serious
+     - RDO counts capped in hardware and a 64x64 candidate buffer in tpz_rdo
+     - planned: flat and gradient pictures where the second 64x64 candidate
+       wins
+   * - 9
+     - A single-port source slot cannot feed two lanes
+     - serious
+     - a multi-banked original cache in tpz_rdo, filled a quadrant at a time
+     - ``make test`` runs both lanes from the cache; the cycle measurement on
+       noise is planned
+   * - 10
+     - The rough-search list length was unbounded, up to 3,072 cycles per
+       CTU
+     - serious
+     - at most ten candidates per PU and references prepared in the previous
+       PU's shadow
+     - planned: tpz_rmd cycles per CTU with the largest caps
+
+Second reading of the plan
+--------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 11
+     - With angular seeds such as 10 and 26, neighbour modes were added only
+       up to the RDO count, so planar, DC and half the angular modes were
+       never scored in a mixed quadrant
+     - serious
+     - the list always holds planar and DC, the shallowest depth adds a
+       spread of angular modes, and neighbour modes fill the list up to its
+       cap (algorithm specification, Rough candidate list)
+     - planned: quality run on mixed content against exhaustive search
+   * - 12
+     - The 4x4 transform split of an 8x8 CU after its 2Nx2N decision took 51
+       cycles against a 37-cycle CU slot, 3,264 cycles for a CTU of 8x8 CUs
+     - serious
+     - no 4x4 transform split of 2Nx2N where NxN is tried, and the split of
+       the first-ranked candidate starts with the unsplit candidates
+       elsewhere (Transform split of 8x8 CUs)
+     - planned: cycles per CTU with range {3,4} and {2,3} on textured
+       content
+   * - 13
+     - The early RDO skip compared the variance with the mean, so it depended
+       on the scale of the costs (1000, 1100, 1200 dropped a candidate while
+       10, 11, 12 did not)
+     - serious
+     - the right-hand side is ``alpha^2 * sum(R)^2`` (Early RDO skip)
+     - planned: directed skip test with scaled cost sets
+   * - 14
+     - Between two pictures of large CUs the rough search cannot run ahead of
+       the encoder, so the lanes idle about 980 cycles at the boundary
+     - serious
+     - half SATD for 64x64 and 32x32 PUs (Half SATD for large PUs)
+     - planned: boundary-idle measurement between smooth pictures
+   * - 15
+     - After an abort near a picture's end the syntax stream could not show
+       whether that picture was complete
+     - serious
+     - the abort beat names the oldest unreleased picture, which it cancels
+       with every later one (Abort beat)
+     - planned: abort with one stream finished and the other open

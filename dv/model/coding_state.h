@@ -1,0 +1,43 @@
+// Reconstructed picture, luma modes and neighbour availability
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <vector>
+
+#include "common.h"
+
+namespace tpz {
+
+class CodingState {
+ public:
+  CodingState(int width, int height, int bit_depth);
+
+  int width() const { return width_; }
+  int height() const { return height_; }
+  int bit_depth() const { return bit_depth_; }
+  const Plane& recon(int component) const { return planes_[component]; }
+
+  // Neighbour (x, y) of the block at (block_x, block_y), both in the component's own samples
+  bool available(int component, int x, int y, int block_x, int block_y) const;
+
+  // 4N + 1 substituted neighbours of a block from the reconstruction, unfiltered
+  std::vector<int> references(int component, int x, int y, int log2_size) const;
+
+  // MPM list of the luma PU at (x, y)
+  std::array<int, 3> most_probable_modes(int x, int y) const;
+
+  void write_block(int component, int x, int y, int log2_size, const std::vector<int>& samples);
+  void set_luma_mode(int x, int y, int log2_size, int mode);
+
+ private:
+  int luma_mode_at(int x, int y) const { return modes_[size_t(y / 4) * (width_ / 4) + x / 4]; }
+
+  int width_;
+  int height_;
+  int bit_depth_;
+  std::array<Plane, 3> planes_;
+  std::vector<uint8_t> modes_;
+};
+
+}  // namespace tpz

@@ -1,0 +1,62 @@
+// Tupiza-IMD transaction-level reference model
+#pragma once
+
+#include <cstdint>
+#include <functional>
+#include <vector>
+
+namespace tpz {
+
+struct PicConfig {
+  uint16_t pic_id;
+  uint32_t width, height;
+  bool planar8;
+  bool bd10;
+  int bank;
+  int qp;
+  int cb_qp_offset, cr_qp_offset;
+  uint64_t base_y, base_cb, base_cr;
+  uint32_t stride_y, stride_c;
+};
+
+struct Tables {
+  uint32_t lambda_rdo[52];
+  uint32_t lambda_rmd[52];
+  uint8_t cost[36];
+  static Tables defaults();
+};
+
+struct Beat {
+  uint64_t data;
+  bool last;
+  uint8_t user;
+};
+
+struct CtuPackets {
+  int cx, cy;
+  std::vector<Beat> syn, rec;
+  uint64_t distortion;
+  uint32_t rate;
+};
+
+using MemRead = std::function<uint8_t(uint64_t addr)>;
+
+// Encode one picture read from memory; tag is the picture's configuration tag; returns one entry per CTU in raster order.
+// Throws std::invalid_argument for a picture the model cannot code.
+std::vector<CtuPackets> encode_picture(const PicConfig& cfg, const Tables& tables, const MemRead& mem, int tag);
+
+// Decode path: rebuild the reconstruction packet of every CTU from the syntax packets alone.
+// Throws std::runtime_error when a packet does not parse.
+std::vector<std::vector<Beat>> decode_picture(uint32_t width, uint32_t height,
+                                              const std::vector<std::vector<Beat>>& syn_packets);
+
+// The syntax stream does not carry the chroma QP offsets, so a picture with nonzero offsets is decoded
+// with this form. The three-argument form assumes both offsets are zero.
+std::vector<std::vector<Beat>> decode_picture(uint32_t width, uint32_t height,
+                                              const std::vector<std::vector<Beat>>& syn_packets,
+                                              int cb_qp_offset, int cr_qp_offset);
+
+// Optional helpers the harness may use
+uint64_t picture_cost(const std::vector<CtuPackets>& ctus, const PicConfig& cfg, const Tables& tables);  // total J
+
+}  // namespace tpz

@@ -1,0 +1,252 @@
+// tpz_rdo with its interfaces brought out to flat ports for the C++ testbench
+module tpz_rdo_tb
+  import tpz_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Ring entry write
+    input logic                      cfg_write,
+    input tag_t                      cfg_tag,
+    input logic        [ PicIdW-1:0] cfg_pic_id,
+    input logic        [ WidthW-1:0] cfg_width,
+    input logic        [HeightW-1:0] cfg_height,
+    input logic                      cfg_bit_depth_10,
+    input logic                      cfg_bank,
+    input qp_t                       cfg_qp,
+    input logic signed [        4:0] cfg_cb_qp_offset,
+    input logic signed [        4:0] cfg_cr_qp_offset,
+
+    // Rate table write: field 0 LAMBDA_RDO, 1 LAMBDA_RMD, 2 COST
+    input logic                  table_write,
+    input logic                  table_bank,
+    input logic [           1:0] table_field,
+    input logic [           5:0] table_index,
+    input logic [LambdaRdoW-1:0] table_value,
+
+    // CTU start
+    input  logic              ctu_valid,
+    output logic              ctu_ready,
+    input  tag_t              ctu_tag,
+    input  logic  [CtuXW-1:0] ctu_x,
+    input  logic  [CtuYW-1:0] ctu_y,
+    input  qp_t               ctu_qp,
+    input  logic              ctu_first,
+    input  logic              ctu_last,
+    input  slot_t             ctu_slot,
+
+    // Source slot reads and return
+    output logic                 src_en,
+    output slot_t                src_slot,
+    output logic  [SrcAddrW-1:0] src_addr,
+    input  logic  [SrcWordW-1:0] src_rdata,
+    output logic                 release_valid,
+    output slot_t                release_slot,
+
+    // Lane 0 job
+    input  logic                        job0_valid,
+    output logic                        job0_ready,
+    input  logic  [                7:0] job0_id,
+    input  tag_t                        job0_tag,
+    input  logic  [                1:0] job0_comp,
+    input  logic  [                3:0] job0_x4,
+    input  logic  [                3:0] job0_y4,
+    input  logic  [                2:0] job0_log2_size,
+    input  mode_t                       job0_mode,
+    input  qp_t                         job0_qp,
+    input  logic                        job0_fs_half,
+    input  logic                        job0_write_fs,
+    input  logic  [MaxRefs*SampleW-1:0] job0_refs,
+
+    // Lane 1 job
+    input  logic                        job1_valid,
+    output logic                        job1_ready,
+    input  logic  [                7:0] job1_id,
+    input  tag_t                        job1_tag,
+    input  logic  [                1:0] job1_comp,
+    input  logic  [                3:0] job1_x4,
+    input  logic  [                3:0] job1_y4,
+    input  logic  [                2:0] job1_log2_size,
+    input  mode_t                       job1_mode,
+    input  qp_t                         job1_qp,
+    input  logic                        job1_fs_half,
+    input  logic                        job1_write_fs,
+    input  logic  [MaxRefs*SampleW-1:0] job1_refs,
+
+    // Lane 0 result
+    output logic                  result0_valid,
+    input  logic                  result0_ready,
+    output logic [           7:0] result0_id,
+    output logic [      SseW-1:0] result0_sse,
+    output logic [     RateW-1:0] result0_rate,
+    output logic                  result0_cbf,
+    output logic [32*SampleW-1:0] result0_bottom,
+    output logic [32*SampleW-1:0] result0_right,
+
+    // Lane 1 result
+    output logic                  result1_valid,
+    input  logic                  result1_ready,
+    output logic [           7:0] result1_id,
+    output logic [      SseW-1:0] result1_sse,
+    output logic [     RateW-1:0] result1_rate,
+    output logic                  result1_cbf,
+    output logic [32*SampleW-1:0] result1_bottom,
+    output logic [32*SampleW-1:0] result1_right,
+
+    // Final store writes
+    output logic                 fs0_en,
+    output logic                 fs0_half,
+    output logic [  FsAddrW-1:0] fs0_addr,
+    output logic [BlkReconW-1:0] fs0_recon,
+    output logic [BlkLevelW-1:0] fs0_levels,
+    output logic                 fs1_en,
+    output logic                 fs1_half,
+    output logic [  FsAddrW-1:0] fs1_addr,
+    output logic [BlkReconW-1:0] fs1_recon,
+    output logic [BlkLevelW-1:0] fs1_levels
+);
+
+  tpz_cfg_if cfg ();
+  tpz_desc_if ctu_in ();
+  tpz_src_rd_if src_rd ();
+  tpz_slot_if slot_free ();
+  tpz_job_if job0 ();
+  tpz_job_if job1 ();
+  tpz_result_if result0 ();
+  tpz_result_if result1 ();
+  tpz_fs_wr_if fs_wr0 ();
+  tpz_fs_wr_if fs_wr1 ();
+
+  // Ring entries
+  cfg_t entry;
+
+  always_comb begin
+    entry = '0;
+    entry.pic_id = cfg_pic_id;
+    entry.width = cfg_width;
+    entry.height = cfg_height;
+    entry.format = FmtP010;
+    entry.bit_depth_10 = cfg_bit_depth_10;
+    entry.bank = cfg_bank;
+    entry.qp = cfg_qp;
+    entry.cb_qp_offset = cfg_cb_qp_offset;
+    entry.cr_qp_offset = cfg_cr_qp_offset;
+  end
+
+  // Ring and table registers have no reset because the testbench writes them while reset is held.
+  for (genvar i = 0; i < RingDepth; i++) begin : g_ring
+    always_ff @(posedge clk) begin
+      if (cfg_write && cfg_tag == tag_t'(i)) begin
+        cfg.ring[i] <= entry;
+      end
+    end
+  end
+
+  // Rate tables
+  for (genvar b = 0; b < NumBanks; b++) begin : g_tables
+    always_ff @(posedge clk) begin
+      if (table_write && table_bank == 1'(b)) begin
+        case (table_field)
+          2'd0: cfg.tables[b].lambda_rdo[table_index] <= table_value;
+          2'd1: cfg.tables[b].lambda_rmd[table_index] <= table_value[LambdaRmdW-1:0];
+          default: cfg.tables[b].cost[table_index] <= table_value[CostW-1:0];
+        endcase
+      end
+    end
+  end
+
+  // CTU start
+  assign ctu_in.valid = ctu_valid;
+  assign ctu_ready = ctu_in.ready;
+  assign ctu_in.desc.tag = ctu_tag;
+  assign ctu_in.desc.ctu_x = ctu_x;
+  assign ctu_in.desc.ctu_y = ctu_y;
+  assign ctu_in.desc.qp = ctu_qp;
+  assign ctu_in.desc.first = ctu_first;
+  assign ctu_in.desc.last = ctu_last;
+  assign ctu_in.desc.slot = ctu_slot;
+
+  // Source ring
+  assign src_en = src_rd.en;
+  assign src_slot = src_rd.slot;
+  assign src_addr = src_rd.addr;
+  assign src_rd.rdata = src_rdata;
+  assign release_valid = slot_free.release_valid;
+  assign release_slot = slot_free.release_slot;
+
+  // Jobs
+  assign job0.valid = job0_valid;
+  assign job0_ready = job0.ready;
+  assign job0.job.id = job0_id;
+  assign job0.job.tag = job0_tag;
+  assign job0.job.comp = comp_e'(job0_comp);
+  assign job0.job.x4 = job0_x4;
+  assign job0.job.y4 = job0_y4;
+  assign job0.job.log2_size = job0_log2_size;
+  assign job0.job.mode = job0_mode;
+  assign job0.job.qp = job0_qp;
+  assign job0.job.fs_half = job0_fs_half;
+  assign job0.job.write_fs = job0_write_fs;
+  assign job0.job.refs = job0_refs;
+
+  assign job1.valid = job1_valid;
+  assign job1_ready = job1.ready;
+  assign job1.job.id = job1_id;
+  assign job1.job.tag = job1_tag;
+  assign job1.job.comp = comp_e'(job1_comp);
+  assign job1.job.x4 = job1_x4;
+  assign job1.job.y4 = job1_y4;
+  assign job1.job.log2_size = job1_log2_size;
+  assign job1.job.mode = job1_mode;
+  assign job1.job.qp = job1_qp;
+  assign job1.job.fs_half = job1_fs_half;
+  assign job1.job.write_fs = job1_write_fs;
+  assign job1.job.refs = job1_refs;
+
+  // Results
+  assign result0_valid = result0.valid;
+  assign result0.ready = result0_ready;
+  assign result0_id = result0.result.id;
+  assign result0_sse = result0.result.sse;
+  assign result0_rate = result0.result.rate;
+  assign result0_cbf = result0.result.cbf;
+  assign result0_bottom = result0.result.bottom;
+  assign result0_right = result0.result.right;
+
+  assign result1_valid = result1.valid;
+  assign result1.ready = result1_ready;
+  assign result1_id = result1.result.id;
+  assign result1_sse = result1.result.sse;
+  assign result1_rate = result1.result.rate;
+  assign result1_cbf = result1.result.cbf;
+  assign result1_bottom = result1.result.bottom;
+  assign result1_right = result1.result.right;
+
+  // Final store writes
+  assign fs0_en = fs_wr0.en;
+  assign fs0_half = fs_wr0.half;
+  assign fs0_addr = fs_wr0.addr;
+  assign fs0_recon = fs_wr0.recon;
+  assign fs0_levels = fs_wr0.levels;
+  assign fs1_en = fs_wr1.en;
+  assign fs1_half = fs_wr1.half;
+  assign fs1_addr = fs_wr1.addr;
+  assign fs1_recon = fs_wr1.recon;
+  assign fs1_levels = fs_wr1.levels;
+
+  tpz_rdo u_rdo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .cfg      (cfg.unit),
+      .ctu_in   (ctu_in.sink),
+      .src_rd   (src_rd.reader),
+      .slot_free(slot_free.source),
+      .job0     (job0.sink),
+      .job1     (job1.sink),
+      .result0  (result0.source),
+      .result1  (result1.source),
+      .fs_wr0   (fs_wr0.lane),
+      .fs_wr1   (fs_wr1.lane)
+  );
+
+endmodule

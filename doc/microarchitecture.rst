@@ -104,6 +104,15 @@ The result returns the job's ID, ``D``, the rate of its transform block
 right column of the reconstruction for the neighbour buffers of tpz_tree.
 Results of one lane return in issue order.
 
+tpz_tree sends a CTU's start to tpz_rdo before any of its jobs, and tpz_rdo
+takes the start only when no job is offered on either lane. Luma jobs of a CTU
+come in 32x32 quadrant order across both lanes, because the original cache
+holds two quadrants and a job for quadrant ``q + 2`` gives up the buffer of
+quadrant ``q``. Index 0 of ``bottom`` and ``right`` is the leftmost or top
+sample. tpz_rdo returns the slot after the last quadrant of the CTU inside the
+picture is read, or at the next CTU start when a quadrant inside the picture
+is never used.
+
 When ``write_fs`` is set the lane writes the block's reconstruction and levels
 into the final store, one 4x4 block a word. Lane ``L`` writes bank ``L``.
 

@@ -1,0 +1,129 @@
+#!/usr/bin/env python3
+"""Runs the tests of one or more test lists and prints one PASS or FAIL line per test."""
+
+import argparse
+import concurrent.futures
+import fnmatch
+import os
+import re
+import shlex
+import subprocess
+import sys
+import time
+
+HASH_LINE = re.compile(r"^stream hash syn ([0-9a-f]+) rec ([0-9a-f]+)$", re.M)
+
+
+def parse_list(path, build):
+    tests = []
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.strip()
+            if not line or line.startswith("#"):
+                continue
+            head, sep, command = line.partition(" : ")
+            if not sep:
+                sys.exit(f"{path}:{number}: expected 'name [key=value ...] : command'")
+            words = head.split()
+            options = dict(word.split("=", 1) for word in words[1:])
+            tests.append({
+                "name": words[0],
+                "same": options.get("same"),
+                "timeout": float(options.get("timeout", 0)) or None,
+                "argv": shlex.split(command.replace("{build}", build)),
+            })
+    return tests
+
+
+def run_one(test, log_dir, default_timeout):
+    start = time.monotonic()
+    log_path = os.path.join(log_dir, test["name"] + ".log")
+    timeout = test["timeout"] or default_timeout
+    try:
+        result = subprocess.run(test["argv"], stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                                text=True, errors="replace", timeout=timeout)
+        output, code = result.stdout, result.returncode
+        reason = None if code == 0 else f"exit code {code}"
+    except subprocess.TimeoutExpired as expired:
+        output = expired.stdout or ""
+        if isinstance(output, bytes):
+            output = output.decode(errors="replace")
+        code, reason = -1, f"timed out after {timeout:.0f} s"
+    except OSError as failure:
+        output, code, reason = "", -1, f"cannot run: {failure}"
+
+    with open(log_path, "w") as log:
+        log.write(output)
+
+    # A zero exit code without the testbench's own PASS line is still a failure
+    if reason is None and not re.search(r"^PASS", output, re.M):
+        reason = "no PASS line"
+    match = HASH_LINE.search(output)
+    return {
+        "test": test,
+        "passed": reason is None,
+        "reason": reason,
+        "seconds": time.monotonic() - start,
+        "hash": match.groups() if match else None,
+        "output": output,
+        "log": log_path,
+    }
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("lists", nargs="+", help="test list files")
+    parser.add_argument("--build", default="build", help="build folder, substituted for {build}")
+    parser.add_argument("--jobs", type=int, default=1)
+    parser.add_argument("--timeout", type=float, default=600.0, help="seconds per test")
+    parser.add_argument("--filter", default="*", help="glob on test names")
+    parser.add_argument("--logs", help="log folder, build/logs by default")
+    args = parser.parse_args()
+
+    tests = []
+    for path in args.lists:
+        tests += [t for t in parse_list(path, args.build) if fnmatch.fnmatch(t["name"], args.filter)]
+    log_dir = args.logs or os.path.join(args.build, "logs")
+    os.makedirs(log_dir, exist_ok=True)
+
+    passed = failed = 0
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = [pool.submit(run_one, test, log_dir, args.timeout) for test in tests]
+        for future in futures:
+            result = future.result()
+            results.append(result)
+            name = result["test"]["name"]
+            if result["passed"]:
+                passed += 1
+                print(f"PASS {name} ({result['seconds']:.1f} s)", flush=True)
+            else:
+                failed += 1
+                print(f"FAIL {name}: {result['reason']}, log {result['log']}", flush=True)
+                errors = [l for l in result["output"].splitlines() if l.startswith(("ERROR", "FAIL"))]
+                for line in errors[:8]:
+                    print(f"    {line}")
+
+    # Runs of one group must give the same streams
+    groups = {}
+    for result in results:
+        if result["test"]["same"]:
+            groups.setdefault(result["test"]["same"], []).append(result)
+    for group, members in sorted(groups.items()):
+        hashes = {m["hash"] for m in members}
+        names = ", ".join(m["test"]["name"] for m in members)
+        # Each member is judged on its own above, so only the hashes count here
+        if len(members) > 1 and len(hashes) == 1 and None not in hashes:
+            passed += 1
+            print(f"PASS same-streams {group} ({names})")
+        else:
+            failed += 1
+            detail = "; ".join(f"{m['test']['name']} {m['hash']}" for m in members)
+            print(f"FAIL same-streams {group}: {detail}")
+
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed or not tests else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,746 @@
+// Top-level testbench for tpz_top, checked beat by beat against the C++ model
+#include <algorithm>
+#include <cmath>
+#include <cstdarg>
+#include <cstdint>
+#include <cstdio>
+#include <deque>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "Vtpz_top.h"
+#include "verilated.h"
+
+#include "apb_map.h"
+#include "axi_memory.h"
+#include "picture.h"
+#include "stream_sink.h"
+#include "tpz_model.h"
+
+namespace {
+
+struct PictureSpec {
+  std::string file;
+  bool planar8 = false;
+  bool bd10 = false;
+  int qp = 32;
+  uint32_t width = 0, height = 0;
+  int bank = 0;
+  int cb_offset = 0, cr_offset = 0;
+  uint32_t stride_y = 0, stride_c = 0;
+  int id = -1;
+  int after = 0;
+};
+
+struct PictureRun {
+  PictureSpec spec;
+  tb::Picture picture;
+  tb::Layout layout;
+  tpz::PicConfig config{};
+  int tag = -1;
+  int ctus = 0;
+  std::vector<tpz::CtuPackets> expected;
+  std::vector<std::vector<tpz::Beat>> seen[2];
+  uint64_t push_cycle = 0;
+  uint64_t done_cycle[2] = {0, 0};
+  bool released = false;
+};
+
+struct Options {
+  std::vector<PictureSpec> pictures;
+  uint32_t latency = 200;
+  int syn_stall = 10, rec_stall = 10;
+  int bubble = 0;
+  int ar_stall = 0;
+  uint64_t seed = 1;
+  uint64_t watchdog = 200000;
+  uint64_t reset_at = 0;
+  bool verbose = false;
+};
+
+struct ResetRequest {};
+
+constexpr int kSyn = 0;
+constexpr int kRec = 1;
+constexpr int kRingDepth = 10;
+constexpr int kQueueDepth = 4;
+
+// A release is taken to reach the ring within this many cycles of the last beat
+constexpr uint64_t kReleaseSlack = 64;
+
+// Default rate tables, computed here from the register description
+tpz::Tables spec_default_tables() {
+  tpz::Tables tables{};
+  for (int q = 0; q < 52; ++q) {
+    double lambda = 0.57 * std::pow(2.0, (q - 12) / 3.0);
+    tables.lambda_rdo[q] = uint32_t(std::lround(256.0 * lambda));
+    tables.lambda_rmd[q] = uint32_t(std::lround(256.0 * std::sqrt(lambda)));
+  }
+  const uint8_t head[18] = {16, 16, 16, 16, 8, 24, 16, 32, 32, 80, 8, 40, 16, 16, 8, 24, 8, 24};
+  for (int i = 0; i < 18; ++i) tables.cost[i] = head[i];
+  tables.cost[18] = 4;
+  tables.cost[19] = 40;
+  tables.cost[20] = 64;
+  for (int a = 3; a <= 14; ++a) tables.cost[18 + a] = uint8_t(std::min(80 + 16 * (a - 3), 255));
+  tables.cost[33] = 255;
+  tables.cost[34] = 32;
+  tables.cost[35] = 0;
+  return tables;
+}
+
+// Bank 1 variant, so a picture naming bank 1 codes differently from bank 0
+tpz::Tables bank1_tables(const tpz::Tables& defaults) {
+  tpz::Tables tables = defaults;
+  for (int q = 0; q < 52; ++q) {
+    tables.lambda_rdo[q] = std::min<uint32_t>(defaults.lambda_rdo[q] * 5 / 2, 0xffffff);
+    tables.lambda_rmd[q] = std::min<uint32_t>(defaults.lambda_rmd[q] * 3 / 4, 0xffff);
+  }
+  for (int i = 0; i < 35; ++i) tables.cost[i] = uint8_t(std::min(defaults.cost[i] + 3 * (i % 5), 255));
+  return tables;
+}
+
+bool same_tables(const tpz::Tables& a, const tpz::Tables& b) {
+  for (int q = 0; q < 52; ++q)
+    if (a.lambda_rdo[q] != b.lambda_rdo[q] || a.lambda_rmd[q] != b.lambda_rmd[q]) return false;
+  for (int i = 0; i < 36; ++i)
+    if (a.cost[i] != b.cost[i]) return false;
+  return true;
+}
+
+uint64_t header_beat(const PictureRun& run, int cx, int cy) {
+  int columns = (run.spec.width + 63) / 64;
+  int rows = (run.spec.height + 63) / 64;
+  bool first = cx == 0 && cy == 0;
+  bool last = cx == columns - 1 && cy == rows - 1;
+  return uint64_t(1) << 60 | uint64_t(run.config.pic_id) << 44 | uint64_t(cx) << 38 |
+         uint64_t(cy) << 32 | uint64_t(run.spec.qp) << 26 | uint64_t(run.tag) << 22 |
+         uint64_t(first) << 21 | uint64_t(last) << 20 | uint64_t(run.spec.bd10) << 19;
+}
+
+class Harness {
+ public:
+  Harness(const Options& options, VerilatedContext* context)
+      : options_(options),
+        top_(new Vtpz_top(context)),
+        memory_(options.seed * 7 + 3),
+        sinks_{tb::StreamSink("syntax", options.syn_stall, options.seed * 2 + 1),
+               tb::StreamSink("reconstruction", options.rec_stall, options.seed * 2 + 2)} {
+    memory_.latency = options.latency;
+    memory_.bubble_percent = options.bubble;
+    memory_.ar_stall_percent = options.ar_stall;
+    memory_.verbose = options.verbose;
+  }
+
+  ~Harness() { top_->final(); }
+
+  int run();
+
+ private:
+  void tick();
+  uint32_t apb_access(bool write, uint32_t addr, uint32_t data, bool* slverr = nullptr);
+  uint32_t apb_read(uint32_t addr) { return apb_access(false, addr, 0); }
+  void apb_write(uint32_t addr, uint32_t data, bool* slverr = nullptr) {
+    apb_access(true, addr, data, slverr);
+  }
+
+  void reset();
+  void encode_all();
+  void restart();
+  void check_identity();
+  void check_tables(int bank, const tpz::Tables& expected);
+  void write_tables(int bank, const tpz::Tables& tables);
+  void prepare(PictureRun& run, int index);
+  void push(PictureRun& run);
+  void collect();
+  void check_packet(int stream, const std::vector<tpz::Beat>& packet);
+  void finish_picture(PictureRun& run);
+  void report();
+  void error(const char* format, ...) __attribute__((format(printf, 2, 3)));
+
+  Options options_;
+  std::unique_ptr<Vtpz_top> top_;
+  tb::AxiMemory memory_;
+  tb::StreamSink sinks_[2];
+  std::vector<PictureRun> runs_;
+  std::deque<std::pair<int, int>> pending_[2];
+  bool reset_due_ = false;
+  tpz::Tables tables_[2];
+  bool ring_busy_[kRingDepth] = {};
+  uint64_t last_release_cycle_ = 0;
+  uint64_t cycle_ = 0;
+  int errors_ = 0;
+
+  // APB signals driven in the coming cycle and the reply seen at its edge
+  bool psel_ = false, penable_ = false, pwrite_ = false;
+  uint32_t paddr_ = 0, pwdata_ = 0;
+  bool pready_seen_ = false, pslverr_seen_ = false;
+  uint32_t prdata_seen_ = 0;
+};
+
+void Harness::error(const char* format, ...) {
+  if (++errors_ > 20) return;
+  std::printf("ERROR [%llu] ", (unsigned long long)cycle_);
+  va_list args;
+  va_start(args, format);
+  std::vprintf(format, args);
+  va_end(args);
+  std::printf("\n");
+}
+
+void Harness::tick() {
+  if (reset_due_ && cycle_ == options_.reset_at) {
+    reset_due_ = false;
+    throw ResetRequest{};
+  }
+
+  // Inputs for this cycle
+  top_->psel = psel_;
+  top_->penable = penable_;
+  top_->pwrite = pwrite_;
+  top_->paddr = paddr_;
+  top_->pwdata = pwdata_;
+  top_->pstrb = 0xf;
+  top_->arready = memory_.arready();
+  top_->rvalid = memory_.rvalid();
+  top_->rlast = memory_.rlast();
+  top_->rid = 0;
+  top_->rresp = 0;
+  for (int half = 0; half < 2; ++half) {
+    uint64_t word = memory_.rdata_word(half);
+    top_->rdata[2 * half] = uint32_t(word);
+    top_->rdata[2 * half + 1] = uint32_t(word >> 32);
+  }
+  top_->syn_tready = sinks_[kSyn].tready();
+  top_->rec_tready = sinks_[kRec].tready();
+  top_->clk = 0;
+  top_->eval();
+
+  // Handshakes as the edge will see them
+  bool arvalid = top_->arvalid;
+  bool r_fire = top_->rvalid && top_->rready;
+  uint64_t araddr = top_->araddr;
+  uint32_t arlen = top_->arlen, arsize = top_->arsize, arburst = top_->arburst;
+  uint32_t arid = top_->arid, arcache = top_->arcache, arprot = top_->arprot;
+  bool syn_valid = top_->syn_tvalid, rec_valid = top_->rec_tvalid;
+  uint64_t syn_data = top_->syn_tdata, rec_data = top_->rec_tdata;
+  bool syn_last = top_->syn_tlast, rec_last = top_->rec_tlast;
+  uint8_t syn_user = top_->syn_tuser, rec_user = top_->rec_tuser;
+  pready_seen_ = top_->pready;
+  pslverr_seen_ = top_->pslverr;
+  prdata_seen_ = top_->prdata;
+
+  top_->clk = 1;
+  top_->eval();
+
+  memory_.clock(cycle_, arvalid, araddr, arlen, arsize, arburst, arid, arcache, arprot, r_fire);
+  sinks_[kSyn].clock(cycle_, syn_valid, syn_data, syn_last, syn_user);
+  sinks_[kRec].clock(cycle_, rec_valid, rec_data, rec_last, rec_user);
+  ++cycle_;
+  collect();
+}
+
+uint32_t Harness::apb_access(bool write, uint32_t addr, uint32_t data, bool* slverr) {
+  psel_ = true;
+  penable_ = false;
+  pwrite_ = write;
+  paddr_ = addr;
+  pwdata_ = data;
+  tick();
+
+  penable_ = true;
+  int waits = 0;
+  do {
+    tick();
+    if (++waits > 16) {
+      error("APB access to 0x%03x never completed", addr);
+      break;
+    }
+  } while (!pready_seen_);
+  if (waits > 1) error("APB access to 0x%03x took %d wait states", addr, waits - 1);
+
+  psel_ = false;
+  penable_ = false;
+  if (slverr) *slverr = pslverr_seen_;
+  return prdata_seen_;
+}
+
+void Harness::reset() {
+  top_->rst_n = 0;
+  for (int i = 0; i < 10; ++i) {
+    tick();
+    if (top_->pready || top_->arvalid || top_->rready || top_->syn_tvalid || top_->rec_tvalid)
+      error("a port offers or accepts a transfer during reset");
+  }
+  top_->rst_n = 1;
+  memory_.reset();
+  sinks_[kSyn].reset();
+  sinks_[kRec].reset();
+}
+
+void Harness::check_identity() {
+  uint32_t id = apb_read(apb::kId);
+  uint32_t version = apb_read(apb::kVersion);
+  uint32_t status = apb_read(apb::kStatus);
+  if (id != 0x54505A31) error("ID reads 0x%08x", id);
+  if (version != 0x00010000) error("VERSION reads 0x%08x", version);
+  if (status != apb::kStatusIdle) error("STATUS after reset reads 0x%08x", status);
+}
+
+void Harness::check_tables(int bank, const tpz::Tables& expected) {
+  uint32_t base = apb::kTableBank[bank];
+  int mismatches = 0;
+  for (int q = 0; q < 52; ++q) {
+    uint32_t rdo = apb_read(base + apb::kLambdaRdo + 4 * q);
+    uint32_t rmd = apb_read(base + apb::kLambdaRmd + 4 * q);
+    if (rdo != expected.lambda_rdo[q] && mismatches++ < 4)
+      error("bank %d LAMBDA_RDO[%d] reads %u, expected %u", bank, q, rdo, expected.lambda_rdo[q]);
+    if (rmd != expected.lambda_rmd[q] && mismatches++ < 4)
+      error("bank %d LAMBDA_RMD[%d] reads %u, expected %u", bank, q, rmd, expected.lambda_rmd[q]);
+  }
+  for (int k = 0; k < 9; ++k) {
+    uint32_t word = apb_read(base + apb::kCosts + 4 * k);
+    for (int j = 0; j < 4; ++j) {
+      uint32_t cost = (word >> (8 * j)) & 0xff;
+      if (cost != expected.cost[4 * k + j] && mismatches++ < 4)
+        error("bank %d cost %d reads %u, expected %u", bank, 4 * k + j, cost,
+              expected.cost[4 * k + j]);
+    }
+  }
+}
+
+void Harness::write_tables(int bank, const tpz::Tables& tables) {
+  uint32_t base = apb::kTableBank[bank];
+  for (int q = 0; q < 52; ++q) {
+    apb_write(base + apb::kLambdaRdo + 4 * q, tables.lambda_rdo[q]);
+    apb_write(base + apb::kLambdaRmd + 4 * q, tables.lambda_rmd[q]);
+  }
+  for (int k = 0; k < 9; ++k) {
+    uint32_t word = 0;
+    for (int j = 0; j < 4; ++j) word |= uint32_t(tables.cost[4 * k + j]) << (8 * j);
+    apb_write(base + apb::kCosts + 4 * k, word);
+  }
+}
+
+void Harness::prepare(PictureRun& run, int index) {
+  const PictureSpec& spec = run.spec;
+  run.picture = tb::load_picture(spec.file, spec.width, spec.height, spec.planar8);
+
+  // Each picture gets its own 40-bit window, above 4 GB to exercise the high base words
+  uint64_t base = 0x1200000000ull + uint64_t(index) * 0x1000000ull + 64 * (index % 5);
+  run.layout = tb::place_picture(run.picture, base, spec.stride_y, spec.stride_c);
+  tb::store_picture(memory_, run.picture, run.layout);
+
+  tpz::PicConfig& config = run.config;
+  config.pic_id = uint16_t(spec.id >= 0 ? spec.id : 0x5a00 + 37 * index);
+  config.width = spec.width;
+  config.height = spec.height;
+  config.planar8 = spec.planar8;
+  config.bd10 = spec.bd10;
+  config.bank = spec.bank;
+  config.qp = spec.qp;
+  config.cb_qp_offset = spec.cb_offset;
+  config.cr_qp_offset = spec.cr_offset;
+  config.base_y = run.layout.base_y;
+  config.base_cb = run.layout.base_cb;
+  config.base_cr = run.layout.base_cr;
+  config.stride_y = run.layout.stride_y;
+  config.stride_c = run.layout.stride_c;
+  run.ctus = int(((spec.width + 63) / 64) * ((spec.height + 63) / 64));
+}
+
+void Harness::push(PictureRun& run) {
+  // Room in the queue, and no release so recent that it may not have reached the ring
+  uint64_t wait_start = cycle_;
+  for (;;) {
+    uint32_t status = apb_read(apb::kStatus);
+    uint32_t queued = (status >> 4) & 7;
+    int released = 0;
+    for (const auto& other : runs_) released += other.released;
+    if (queued < kQueueDepth && released >= run.spec.after &&
+        cycle_ >= last_release_cycle_ + kReleaseSlack)
+      break;
+    if (cycle_ - wait_start > options_.watchdog) {
+      error("watchdog: PUSH of picture 0x%04x still waiting after %llu cycles", run.config.pic_id,
+            (unsigned long long)options_.watchdog);
+      return;
+    }
+    for (int i = 0; i < 32; ++i) tick();
+  }
+
+  const tpz::PicConfig& config = run.config;
+  apb_write(apb::kPicId, config.pic_id);
+  apb_write(apb::kPicSize, config.width | config.height << 16);
+  apb_write(apb::kPicFormat, uint32_t(config.planar8) | uint32_t(config.bd10) << 1 |
+                                 uint32_t(config.bank) << 4);
+  apb_write(apb::kPicQp, uint32_t(config.qp) | (uint32_t(config.cb_qp_offset) & 0x1f) << 8 |
+                             (uint32_t(config.cr_qp_offset) & 0x1f) << 16);
+  apb_write(apb::kBaseYLo, uint32_t(config.base_y));
+  apb_write(apb::kBaseYHi, uint32_t(config.base_y >> 32));
+  apb_write(apb::kBaseCbLo, uint32_t(config.base_cb));
+  apb_write(apb::kBaseCbHi, uint32_t(config.base_cb >> 32));
+  apb_write(apb::kBaseCrLo, uint32_t(config.base_cr));
+  apb_write(apb::kBaseCrHi, uint32_t(config.base_cr >> 32));
+  apb_write(apb::kStride, config.stride_y | config.stride_c << 16);
+
+  // The lowest free ring entry becomes the tag
+  int tag = 0;
+  while (tag < kRingDepth && ring_busy_[tag]) ++tag;
+  if (tag == kRingDepth) {
+    error("harness found no free ring entry for picture 0x%04x", config.pic_id);
+    return;
+  }
+  int index = int(&run - runs_.data());
+  memory_.allow(index, tb::picture_windows(run.picture, run.layout));
+  run.tag = tag;
+  ring_busy_[tag] = true;
+  try {
+    run.expected = tpz::encode_picture(config, tables_[config.bank],
+                                       [this](uint64_t addr) { return memory_.read(addr); }, tag);
+  } catch (const std::exception& failure) {
+    error("model cannot encode picture 0x%04x: %s", config.pic_id, failure.what());
+  }
+  if (int(run.expected.size()) != run.ctus)
+    error("model returned %zu CTUs for picture 0x%04x, expected %d", run.expected.size(),
+          config.pic_id, run.ctus);
+
+  bool refused = false;
+  run.push_cycle = cycle_;
+  apb_write(apb::kCtrl, apb::kCtrlPush, &refused);
+  if (refused) {
+    error("PUSH of picture 0x%04x refused, PUSH_ERROR %u", config.pic_id,
+          apb_read(apb::kPushError));
+    return;
+  }
+  for (int k = 0; k < run.ctus; ++k) {
+    pending_[kSyn].push_back({index, k});
+    pending_[kRec].push_back({index, k});
+  }
+}
+
+void Harness::collect() {
+  for (int stream = 0; stream < 2; ++stream) {
+    auto& packets = sinks_[stream].packets;
+    while (!packets.empty()) {
+      check_packet(stream, packets.front());
+      packets.pop_front();
+    }
+  }
+}
+
+void Harness::check_packet(int stream, const std::vector<tpz::Beat>& packet) {
+  const char* name = stream == kSyn ? "syntax" : "reconstruction";
+  if (pending_[stream].empty()) {
+    error("%s packet of %zu beats with no CTU expected", name, packet.size());
+    return;
+  }
+  auto [index, k] = pending_[stream].front();
+  pending_[stream].pop_front();
+  PictureRun& run = runs_[index];
+  run.seen[stream].push_back(packet);
+
+  int columns = int((run.spec.width + 63) / 64);
+  int cx = k % columns, cy = k / columns;
+
+  // Own reading of the header and framing
+  uint64_t header = header_beat(run, cx, cy);
+  if (packet.empty() || packet[0].data != header)
+    error("%s header of picture 0x%04x CTU (%d,%d): expected 0x%016llx, seen 0x%016llx", name,
+          run.config.pic_id, cx, cy, (unsigned long long)header,
+          (unsigned long long)(packet.empty() ? 0 : packet[0].data));
+  for (size_t i = 0; i < packet.size(); ++i) {
+    uint8_t user = k == 0 ? 1 : 0;
+    if (packet[i].user != user) {
+      error("%s picture 0x%04x CTU (%d,%d) beat %zu: tuser %u, expected %u", name,
+            run.config.pic_id, cx, cy, i, packet[i].user, user);
+      break;
+    }
+  }
+  if (stream == kRec) {
+    size_t w = std::min<uint32_t>(64, run.spec.width - 64 * cx);
+    size_t h = std::min<uint32_t>(64, run.spec.height - 64 * cy);
+    size_t beats = 1 + h * w / 4 + h * w / 8;
+    if (packet.size() != beats)
+      error("reconstruction picture 0x%04x CTU (%d,%d): %zu beats, expected %zu",
+            run.config.pic_id, cx, cy, packet.size(), beats);
+  } else if ((packet.back().data >> 60) != 0xf) {
+    error("syntax picture 0x%04x CTU (%d,%d): last beat 0x%016llx is not a trailer",
+          run.config.pic_id, cx, cy, (unsigned long long)packet.back().data);
+  }
+
+  // Model comparison
+  if (k < int(run.expected.size())) {
+    const auto& want = stream == kSyn ? run.expected[k].syn : run.expected[k].rec;
+    if (!want.empty() && want[0].data != header)
+      error("model %s header 0x%016llx differs from 0x%016llx", name,
+            (unsigned long long)want[0].data, (unsigned long long)header);
+    size_t count = std::max(want.size(), packet.size());
+    for (size_t i = 0; i < count; ++i) {
+      if (i >= want.size() || i >= packet.size()) {
+        error("%s picture 0x%04x CTU (%d,%d): %zu beats, model has %zu", name, run.config.pic_id,
+              cx, cy, packet.size(), want.size());
+        break;
+      }
+      if (want[i].data != packet[i].data || want[i].last != packet[i].last ||
+          want[i].user != packet[i].user) {
+        error("%s picture 0x%04x CTU (%d,%d) beat %zu: expected 0x%016llx last %d user %u, "
+              "seen 0x%016llx last %d user %u",
+              name, run.config.pic_id, cx, cy, i, (unsigned long long)want[i].data, want[i].last,
+              want[i].user, (unsigned long long)packet[i].data, packet[i].last, packet[i].user);
+        break;
+      }
+    }
+  }
+
+  if (k == run.ctus - 1) {
+    run.done_cycle[stream] = cycle_;
+    if (!run.seen[kSyn].empty() && int(run.seen[kSyn].size()) == run.ctus &&
+        int(run.seen[kRec].size()) == run.ctus)
+      finish_picture(run);
+  }
+}
+
+void Harness::finish_picture(PictureRun& run) {
+  ring_busy_[run.tag] = false;
+  run.released = true;
+  last_release_cycle_ = cycle_;
+  memory_.revoke(int(&run - runs_.data()));
+
+  // Decode path on the block's own syntax
+  // The syntax stream does not carry the chroma QP offsets, so they are passed in
+  std::vector<std::vector<tpz::Beat>> decoded;
+  try {
+    decoded = tpz::decode_picture(run.spec.width, run.spec.height, run.seen[kSyn],
+                                  run.spec.cb_offset, run.spec.cr_offset);
+  } catch (const std::exception& failure) {
+    error("decode of picture 0x%04x failed: %s", run.config.pic_id, failure.what());
+    return;
+  }
+  if (decoded.size() != run.seen[kRec].size()) {
+    error("decode of picture 0x%04x gave %zu packets for %zu CTUs", run.config.pic_id,
+          decoded.size(), run.seen[kRec].size());
+    return;
+  }
+  int columns = int((run.spec.width + 63) / 64);
+  for (size_t k = 0; k < decoded.size(); ++k) {
+    const auto& want = decoded[k];
+    const auto& got = run.seen[kRec][k];
+    size_t count = std::min(want.size(), got.size());
+    if (want.size() != got.size())
+      error("decode of picture 0x%04x CTU (%zu,%zu): %zu beats, reconstruction has %zu",
+            run.config.pic_id, k % columns, k / columns, want.size(), got.size());
+    for (size_t i = 0; i < count; ++i) {
+      if (want[i].data != got[i].data || want[i].last != got[i].last) {
+        error("decode of picture 0x%04x CTU (%zu,%zu) beat %zu: decoded 0x%016llx, "
+              "reconstruction 0x%016llx",
+              run.config.pic_id, k % columns, k / columns, i, (unsigned long long)want[i].data,
+              (unsigned long long)got[i].data);
+        break;
+      }
+    }
+  }
+}
+
+void Harness::report() {
+  std::printf("picture  id      size        format   bd  qp  tag  CTUs  push      done      "
+              "cycles/CTU\n");
+  uint64_t previous_done = 0;
+  for (size_t i = 0; i < runs_.size(); ++i) {
+    const PictureRun& run = runs_[i];
+    uint64_t done = std::max(run.done_cycle[kSyn], run.done_cycle[kRec]);
+    uint64_t start = std::max(run.push_cycle, previous_done);
+    double per_ctu = run.released ? double(done - start) / run.ctus : 0.0;
+    std::printf("%-7zu  0x%04x  %4ux%-4u   %-7s  %2d  %2d  %3d  %4d  %-8llu  %-8llu  %.0f\n", i,
+                run.config.pic_id, run.spec.width, run.spec.height,
+                run.spec.planar8 ? "planar8" : "p010", run.spec.bd10 ? 10 : 8, run.spec.qp,
+                run.tag, run.ctus, (unsigned long long)run.push_cycle, (unsigned long long)done,
+                per_ctu);
+    previous_done = done;
+  }
+  std::printf("max bursts outstanding %zu, beats read %llu\n", memory_.max_outstanding_seen(),
+              (unsigned long long)memory_.beats_delivered());
+  std::printf("stream hash syn %016llx rec %016llx\n", (unsigned long long)sinks_[kSyn].hash(),
+              (unsigned long long)sinks_[kRec].hash());
+}
+
+void Harness::encode_all() {
+  reset();
+  check_identity();
+  check_tables(0, tables_[0]);
+  check_tables(1, tables_[1]);
+  apb_write(apb::kIrqEnable, apb::kIrqPicDone);
+
+  bool uses_bank1 = false;
+  for (const auto& run : runs_) uses_bank1 |= run.spec.bank == 1;
+  if (uses_bank1) {
+    tables_[1] = bank1_tables(tables_[0]);
+    write_tables(1, tables_[1]);
+    check_tables(1, tables_[1]);
+  }
+
+  for (auto& run : runs_) push(run);
+
+  // Drain both streams under the watchdog
+  uint64_t last_progress = cycle_;
+  uint64_t last_beats = 0;
+  while (!pending_[kSyn].empty() || !pending_[kRec].empty()) {
+    tick();
+    uint64_t beats = sinks_[kSyn].beats() + sinks_[kRec].beats() + memory_.beats_delivered();
+    if (beats != last_beats) {
+      last_beats = beats;
+      last_progress = cycle_;
+    }
+    if (cycle_ - last_progress > options_.watchdog) {
+      error("watchdog: no progress for %llu cycles, %zu syntax and %zu reconstruction packets "
+            "outstanding",
+            (unsigned long long)options_.watchdog, pending_[kSyn].size(), pending_[kRec].size());
+      break;
+    }
+  }
+}
+
+void Harness::restart() {
+  psel_ = penable_ = false;
+  tables_[1] = tables_[0];
+  std::fill(std::begin(ring_busy_), std::end(ring_busy_), false);
+  for (int stream = 0; stream < 2; ++stream) pending_[stream].clear();
+  for (size_t i = 0; i < runs_.size(); ++i) {
+    PictureRun& run = runs_[i];
+    memory_.revoke(int(i));
+    run.tag = -1;
+    run.expected.clear();
+    run.seen[kSyn].clear();
+    run.seen[kRec].clear();
+    run.push_cycle = 0;
+    run.done_cycle[kSyn] = run.done_cycle[kRec] = 0;
+    run.released = false;
+  }
+}
+
+int Harness::run() {
+  tables_[0] = spec_default_tables();
+  tables_[1] = tables_[0];
+  tpz::Tables model_defaults = tpz::Tables::defaults();
+  if (!same_tables(model_defaults, tables_[0]))
+    error("model default tables differ from the register description");
+
+  runs_.resize(options_.pictures.size());
+  for (size_t i = 0; i < runs_.size(); ++i) {
+    runs_[i].spec = options_.pictures[i];
+    prepare(runs_[i], int(i));
+  }
+
+  // A reset in mid-traffic abandons everything, then the whole sequence runs again
+  if (options_.reset_at) {
+    reset_due_ = true;
+    try {
+      encode_all();
+    } catch (const ResetRequest&) {
+      std::printf("reset at cycle %llu with %zu syntax and %zu reconstruction packets due\n",
+                  (unsigned long long)cycle_, pending_[kSyn].size(), pending_[kRec].size());
+      restart();
+    }
+  }
+  encode_all();
+
+  // Idle, interrupt and last finished picture
+  for (uint64_t i = 0; i < kReleaseSlack; ++i) tick();
+  uint32_t status = apb_read(apb::kStatus);
+  if (status != apb::kStatusIdle) error("STATUS reads 0x%08x after the last picture", status);
+  uint32_t done_id = apb_read(apb::kDoneId);
+  if (done_id != runs_.back().config.pic_id)
+    error("DONE_ID reads 0x%04x, expected 0x%04x", done_id, runs_.back().config.pic_id);
+  if (!top_->irq) error("irq low with PIC_DONE enabled after the last picture");
+  apb_write(apb::kIrqStatus, apb::kIrqPicDone);
+  tick();
+  if (top_->irq) error("irq still high after PIC_DONE was cleared");
+
+  if (sinks_[kSyn].open_beats() || sinks_[kRec].open_beats())
+    error("a packet was left open on a stream");
+  if (memory_.outstanding()) error("%zu bursts still outstanding", memory_.outstanding());
+  errors_ += memory_.faults() + sinks_[kSyn].faults() + sinks_[kRec].faults();
+
+  report();
+  std::printf("%s: %d errors in %llu cycles\n", errors_ ? "FAIL" : "PASS", errors_,
+              (unsigned long long)cycle_);
+  return errors_ ? 1 : 0;
+}
+
+// --pic FILE:FORMAT:BD:QP:WxH[:bank=B][:cb=O][:cr=O][:stride=S][:stride_c=S][:id=N][:after=N]
+// where after=N holds the PUSH until N pictures have been released
+PictureSpec parse_picture(const std::string& text) {
+  std::vector<std::string> fields;
+  size_t start = 0;
+  for (;;) {
+    size_t colon = text.find(':', start);
+    fields.push_back(text.substr(start, colon - start));
+    if (colon == std::string::npos) break;
+    start = colon + 1;
+  }
+  if (fields.size() < 5) throw std::runtime_error("bad --pic " + text);
+
+  PictureSpec spec;
+  spec.file = fields[0];
+  if (fields[1] == "p010") spec.planar8 = false;
+  else if (fields[1] == "planar8") spec.planar8 = true;
+  else throw std::runtime_error("unknown format " + fields[1]);
+  spec.bd10 = std::stoi(fields[2]) == 10;
+  spec.qp = std::stoi(fields[3]);
+  if (std::sscanf(fields[4].c_str(), "%ux%u", &spec.width, &spec.height) != 2)
+    throw std::runtime_error("bad size " + fields[4]);
+  for (size_t i = 5; i < fields.size(); ++i) {
+    size_t equals = fields[i].find('=');
+    std::string key = fields[i].substr(0, equals);
+    long value = std::stol(fields[i].substr(equals + 1), nullptr, 0);
+    if (key == "bank") spec.bank = int(value);
+    else if (key == "cb") spec.cb_offset = int(value);
+    else if (key == "cr") spec.cr_offset = int(value);
+    else if (key == "stride") spec.stride_y = uint32_t(value);
+    else if (key == "stride_c") spec.stride_c = uint32_t(value);
+    else if (key == "id") spec.id = int(value);
+    else if (key == "after") spec.after = int(value);
+    else throw std::runtime_error("unknown picture option " + key);
+  }
+  return spec;
+}
+
+Options parse_options(int argc, char** argv) {
+  Options options;
+  for (int i = 1; i < argc; ++i) {
+    std::string arg = argv[i];
+    auto value = [&]() -> std::string {
+      if (i + 1 >= argc) throw std::runtime_error(arg + " needs a value");
+      return argv[++i];
+    };
+    if (arg.rfind("+verilator", 0) == 0) continue;
+    if (arg == "--pic") options.pictures.push_back(parse_picture(value()));
+    else if (arg == "--latency") options.latency = uint32_t(std::stoul(value()));
+    else if (arg == "--stall") options.syn_stall = options.rec_stall = std::stoi(value());
+    else if (arg == "--syn-stall") options.syn_stall = std::stoi(value());
+    else if (arg == "--rec-stall") options.rec_stall = std::stoi(value());
+    else if (arg == "--bubble") options.bubble = std::stoi(value());
+    else if (arg == "--ar-stall") options.ar_stall = std::stoi(value());
+    else if (arg == "--seed") options.seed = std::stoull(value());
+    else if (arg == "--watchdog") options.watchdog = std::stoull(value());
+    else if (arg == "--reset-at") options.reset_at = std::stoull(value());
+    else if (arg == "--verbose") options.verbose = true;
+    else throw std::runtime_error("unknown option " + arg);
+  }
+  if (options.pictures.empty()) throw std::runtime_error("no --pic given");
+  return options;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  try {
+    Options options = parse_options(argc, argv);
+    Harness harness(options, context.get());
+    return harness.run();
+  } catch (const std::exception& failure) {
+    std::printf("FAIL: %s\n", failure.what());
+    return 2;
+  }
+}

@@ -58,8 +58,7 @@ class PacketReader {
 
 class PictureDecoder {
  public:
-  PictureDecoder(int width, int height, int cb_qp_offset, int cr_qp_offset)
-      : width_(width), height_(height), offsets_{cb_qp_offset, cr_qp_offset} {}
+  PictureDecoder(int width, int height) : width_(width), height_(height) {}
 
   std::vector<Beat> decode_ctu(const std::vector<Beat>& packet, int ctu_index);
 
@@ -82,7 +81,6 @@ class PictureDecoder {
 
   int width_;
   int height_;
-  std::array<int, 2> offsets_;
   std::unique_ptr<CodingState> state_;
   HeaderRecord header_;
   std::deque<bool> flags_;
@@ -232,7 +230,7 @@ void PictureDecoder::transform_tree(PacketReader& reader, const CuContext& cu, i
 int PictureDecoder::qp_prime(int component) const {
   const int bit_depth = state_->bit_depth();
   if (component == kLuma) return quant_qp(header_.qp, bit_depth);
-  return quant_qp(chroma_qp(header_.qp, offsets_[component - 1], bit_depth), bit_depth);
+  return quant_qp(chroma_qp(header_.qp, component == 1 ? header_.cb_qp_offset : header_.cr_qp_offset, bit_depth), bit_depth);
 }
 
 void PictureDecoder::decode_block(PacketReader& reader, int component, int x, int y, int log2_size, int mode,
@@ -265,20 +263,14 @@ void PictureDecoder::decode_block(PacketReader& reader, int component, int x, in
 }  // namespace
 
 std::vector<std::vector<Beat>> decode_picture(uint32_t width, uint32_t height,
-                                              const std::vector<std::vector<Beat>>& syn_packets,
-                                              int cb_qp_offset, int cr_qp_offset) {
+                                              const std::vector<std::vector<Beat>>& syn_packets) {
   if (width < 8 || height < 8 || width % 8 != 0 || height % 8 != 0 || width > 4096 || height > 4096) {
     throw std::invalid_argument("picture size the model cannot decode");
   }
-  PictureDecoder decoder(int(width), int(height), cb_qp_offset, cr_qp_offset);
+  PictureDecoder decoder{int(width), int(height)};
   std::vector<std::vector<Beat>> recon;
   for (size_t i = 0; i < syn_packets.size(); ++i) recon.push_back(decoder.decode_ctu(syn_packets[i], int(i)));
   return recon;
-}
-
-std::vector<std::vector<Beat>> decode_picture(uint32_t width, uint32_t height,
-                                              const std::vector<std::vector<Beat>>& syn_packets) {
-  return decode_picture(width, height, syn_packets, 0, 0);
 }
 
 }  // namespace tpz

@@ -118,6 +118,8 @@ CtuPackets PictureEncoder::encode_ctu(int ctu_x, int ctu_y, bool last) {
   header.first = ctu_x == 0 && ctu_y == 0;
   header.last = last;
   header.bd10 = cfg_.bd10;
+  header.cb_qp_offset = cfg_.cb_qp_offset;
+  header.cr_qp_offset = cfg_.cr_qp_offset;
   const uint64_t header_beat = pack_header(header);
 
   CtuPackets packets;

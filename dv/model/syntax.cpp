@@ -18,7 +18,8 @@ bool bit(uint64_t data, int position) { return ((data >> position) & 1) != 0; }
 uint64_t pack_header(const HeaderRecord& record) {
   return field(kRecordHeader, 60, 4) | field(record.pic_id, 44, 16) | field(record.ctu_x, 38, 6) |
          field(record.ctu_y, 32, 6) | field(record.qp, 26, 6) | field(record.tag, 22, 4) |
-         field(record.first, 21, 1) | field(record.last, 20, 1) | field(record.bd10, 19, 1);
+         field(record.first, 21, 1) | field(record.last, 20, 1) | field(record.bd10, 19, 1) |
+         field(uint64_t(record.cb_qp_offset), 14, 5) | field(uint64_t(record.cr_qp_offset), 9, 5);
 }
 
 HeaderRecord unpack_header(uint64_t data) {
@@ -31,6 +32,8 @@ HeaderRecord unpack_header(uint64_t data) {
   record.first = bit(data, 21);
   record.last = bit(data, 20);
   record.bd10 = bit(data, 19);
+  record.cb_qp_offset = int(bits(data, 14, 5) ^ 16) - 16;
+  record.cr_qp_offset = int(bits(data, 9, 5) ^ 16) - 16;
   return record;
 }
 

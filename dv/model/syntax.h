@@ -23,6 +23,8 @@ struct HeaderRecord {
   bool first = false;
   bool last = false;
   bool bd10 = false;
+  int cb_qp_offset = 0;
+  int cr_qp_offset = 0;
 };
 
 struct PuField {

@@ -50,12 +50,6 @@ std::vector<CtuPackets> encode_picture(const PicConfig& cfg, const Tables& table
 std::vector<std::vector<Beat>> decode_picture(uint32_t width, uint32_t height,
                                               const std::vector<std::vector<Beat>>& syn_packets);
 
-// The syntax stream does not carry the chroma QP offsets, so a picture with nonzero offsets is decoded
-// with this form. The three-argument form assumes both offsets are zero.
-std::vector<std::vector<Beat>> decode_picture(uint32_t width, uint32_t height,
-                                              const std::vector<std::vector<Beat>>& syn_packets,
-                                              int cb_qp_offset, int cr_qp_offset);
-
 // Optional helpers the harness may use
 uint64_t picture_cost(const std::vector<CtuPackets>& ctus, const PicConfig& cfg, const Tables& tables);  // total J
 

@@ -507,11 +507,9 @@ void Harness::finish_picture(PictureRun& run) {
   memory_.revoke(int(&run - runs_.data()));
 
   // Decode path on the block's own syntax
-  // The syntax stream does not carry the chroma QP offsets, so they are passed in
   std::vector<std::vector<tpz::Beat>> decoded;
   try {
-    decoded = tpz::decode_picture(run.spec.width, run.spec.height, run.seen[kSyn],
-                                  run.spec.cb_offset, run.spec.cr_offset);
+    decoded = tpz::decode_picture(run.spec.width, run.spec.height, run.seen[kSyn]);
   } catch (const std::exception& failure) {
     error("decode of picture 0x%04x failed: %s", run.config.pic_id, failure.what());
     return;

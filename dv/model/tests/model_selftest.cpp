@@ -433,7 +433,8 @@ std::string check_packets(const std::vector<CtuPackets>& ctus, const PicConfig& 
     const HeaderRecord header = unpack_header(ctu.syn.front().data);
     if (record_type(ctu.syn.front().data) != kRecordHeader || header.pic_id != cfg.pic_id || header.ctu_x != cx ||
         header.ctu_y != cy || header.qp != cfg.qp || header.tag != tag || header.first != (index == 0) ||
-        header.last != (index + 1 == ctus.size()) || header.bd10 != cfg.bd10 || (ctu.syn.front().data & 0x7FFFF) != 0) {
+        header.last != (index + 1 == ctus.size()) || header.bd10 != cfg.bd10 || header.cb_qp_offset != cfg.cb_qp_offset ||
+        header.cr_qp_offset != cfg.cr_qp_offset || (ctu.syn.front().data & 0x1FF) != 0) {
       return "header of CTU " + std::to_string(index);
     }
     if (ctu.rec.front().data != ctu.syn.front().data) return "reconstruction header";
@@ -548,7 +549,7 @@ void test_picture(const Layout& layout, Pattern pattern, int qp, SearchPolicy* s
   bool decoded = true;
   try {
     const std::vector<std::vector<Beat>> recon =
-        decode_picture(cfg.width, cfg.height, syntax, cfg.cb_qp_offset, cfg.cr_qp_offset);
+        decode_picture(cfg.width, cfg.height, syntax);
     decoded = recon.size() == ctus.size();
     for (size_t i = 0; decoded && i < ctus.size(); ++i) decoded = same_beats(recon[i], ctus[i].rec);
   } catch (const std::exception& error) {

@@ -3,3 +3,7 @@ rtl/chk/tpz_out_fifo_chk.sv
 rtl/chk/tpz_out_bind.sv
 rtl/chk/tpz_rdo_chk.sv
 rtl/chk/tpz_rdo_bind.sv
+rtl/chk/tpz_ctl_chk.sv
+rtl/chk/tpz_ctl_bind.sv
+rtl/chk/tpz_fetch_chk.sv
+rtl/chk/tpz_fetch_bind.sv

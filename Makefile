@@ -15,11 +15,15 @@ all: lint test elab
 
 lint: lint-verilator lint-slang
 
+# The design alone, then with the bound checkers of the simulation build
 lint-verilator:
 	$(VERILATOR) --lint-only -Wall --top-module $(TOP) -f $(RTL_F) rtl/lint/waivers.vlt
+	$(VERILATOR) --lint-only -Wall --top-module $(TOP) -f $(RTL_F) -f $(CHK_F) rtl/lint/waivers.vlt
 
+# useless-cast is off because explicit width casts are kept for Verilator's width checks
 lint-slang:
-	$(SLANG) --top $(TOP) -f $(RTL_F) -Weverything -Wno-unused-but-set-net -Wno-unused-def
+	$(SLANG) --top $(TOP) -f $(RTL_F) -Wextra -Wno-useless-cast -Werror
+	$(SLANG) --top $(TOP) -f $(RTL_F) -f $(CHK_F) -Wextra -Wno-useless-cast -Werror
 
 elab:
 	mkdir -p $(BUILD)/elab

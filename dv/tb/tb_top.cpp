@@ -115,7 +115,8 @@ uint64_t header_beat(const PictureRun& run, int cx, int cy) {
   bool last = cx == columns - 1 && cy == rows - 1;
   return uint64_t(1) << 60 | uint64_t(run.config.pic_id) << 44 | uint64_t(cx) << 38 |
          uint64_t(cy) << 32 | uint64_t(run.spec.qp) << 26 | uint64_t(run.tag) << 22 |
-         uint64_t(first) << 21 | uint64_t(last) << 20 | uint64_t(run.spec.bd10) << 19;
+         uint64_t(first) << 21 | uint64_t(last) << 20 | uint64_t(run.spec.bd10) << 19 |
+         uint64_t(run.spec.cb_offset & 31) << 14 | uint64_t(run.spec.cr_offset & 31) << 9;
 }
 
 class Harness {

@@ -14,7 +14,7 @@ TOP_TB_FLAGS := --cc --exe --build -j $(JOBS) --assert -Wno-fatal \
 	--x-assign unique --x-initial unique -O3 \
 	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
-.PHONY: test-top top-tb pictures
+.PHONY: test-top test-top-quick top-tb pictures
 test: test-top
 
 pictures: $(PICS_STAMP)
@@ -26,6 +26,7 @@ $(PICS_STAMP): dv/scripts/gen_pictures.sh
 top-tb: $(TOP_TB_BIN)
 
 $(TOP_TB_BIN): dv/tb/tb_top.cpp $(wildcard dv/tb/*.h) $(TOP_MODEL_LIB) $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.sv)
+	@mkdir -p $(TOP_TB_DIR)
 	$(VERILATOR) $(TOP_TB_FLAGS) --top-module tpz_top -Mdir $(TOP_TB_DIR)/obj \
 		-o tpz_top_tb $(TOP_TB_RTL_F) \
 		-CFLAGS "-std=c++17 -I$(CURDIR)/dv/tb -I$(TOP_MODEL_INC)" \
@@ -35,3 +36,8 @@ $(TOP_TB_BIN): dv/tb/tb_top.cpp $(wildcard dv/tb/*.h) $(TOP_MODEL_LIB) $(wildcar
 test-top: $(TOP_MODEL_LIB) $(TOP_TB_BIN) $(PICS_STAMP)
 	python3 dv/scripts/run_tests.py --build $(BUILD) --logs $(TOP_TB_DIR)/logs \
 		--jobs $(TEST_JOBS) dv/tests/top_tests.txt
+
+# Short subset for mutant runs
+test-top-quick: $(TOP_MODEL_LIB) $(TOP_TB_BIN) $(PICS_STAMP)
+	python3 dv/scripts/run_tests.py --build $(BUILD) --logs $(TOP_TB_DIR)/logs-quick \
+		--jobs $(TEST_JOBS) dv/tests/top_quick_tests.txt

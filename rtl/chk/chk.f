@@ -7,3 +7,5 @@ rtl/chk/tpz_ctl_chk.sv
 rtl/chk/tpz_ctl_bind.sv
 rtl/chk/tpz_fetch_chk.sv
 rtl/chk/tpz_fetch_bind.sv
+rtl/chk/tpz_tree_chk.sv
+rtl/chk/tpz_tree_bind.sv

@@ -12,6 +12,7 @@ fetch-tb: $(FETCH_TB_BIN)
 
 $(FETCH_TB_BIN): dv/units/fetch/tb_fetch.cpp dv/units/fetch/tpz_fetch_tb.sv $(wildcard dv/tb/*.h) \
 		$(wildcard rtl/*/*.f rtl/*/*.sv)
+	@mkdir -p $(FETCH_TB_DIR)
 	$(VERILATOR) --cc --exe --build -j $(JOBS) --assert -Wno-fatal \
 		--x-assign unique --x-initial unique -O3 \
 		--top-module tpz_fetch_tb -Mdir $(FETCH_TB_DIR)/obj -o tpz_fetch_tb \

@@ -16,6 +16,7 @@ rdo-tb: $(RDO_TB_BIN)
 $(RDO_TB_BIN): dv/units/rdo/tb_rdo.cpp dv/units/rdo/tpz_rdo_tb.sv $(RDO_TB_MODEL_LIB) \
 		$(wildcard dv/model/*.h rtl/pkg/*.sv rtl/if/*.sv rtl/mem/*.sv rtl/rdo/*) $(RDO_TB_CHK)
 	@test -s rtl/rdo/rdo.f || { echo "rtl/rdo/rdo.f is empty"; exit 1; }
+	@mkdir -p $(RDO_TB_DIR)
 	$(VERILATOR) --cc --exe --build -j $(JOBS) --assert -Wno-fatal \
 		--x-assign unique --x-initial unique -O3 \
 		--top-module tpz_rdo_tb -Mdir $(RDO_TB_DIR)/obj -o tpz_rdo_tb \

@@ -114,7 +114,9 @@ picture is read, or at the next CTU start when a quadrant inside the picture
 is never used.
 
 When ``write_fs`` is set the lane writes the block's reconstruction and levels
-into the final store, one 4x4 block a word. Lane ``L`` writes bank ``L``.
+into the final store, one 4x4 block a word. Lane ``L`` writes bank ``L``. Every
+write of a job is done before its result is handed over, so a CTU is complete
+in the store once its last result is in.
 
 Final store
 -----------
@@ -131,7 +133,7 @@ Beside it the decision list holds the CU and transform-tree entries of the CTU
 in coding order (``dl_entry_t``), from which tpz_out builds the syntax packet.
 tpz_out reads the store through the bank bits, so it asks for an address and
 gets the final word. It releases the half with one pulse after the last read
-of both packets.
+of both packets, and halves are released in the order they were handed over.
 
 Rate tables and configuration
 -----------------------------

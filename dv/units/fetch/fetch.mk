@@ -3,7 +3,7 @@
 FETCH_TB_DIR := $(BUILD)/fetch_tb
 FETCH_TB_BIN := $(FETCH_TB_DIR)/obj/tpz_fetch_tb
 FETCH_TB_RTL_F ?= rtl/pkg/tpz_pkg.sv $(wildcard rtl/if/*.sv) $(wildcard rtl/mem/*.sv) \
-	-f rtl/fetch/fetch.f -f $(CHK_F)
+	-f rtl/fetch/fetch.f rtl/chk/tpz_fetch_chk.sv rtl/chk/tpz_fetch_bind.sv
 
 .PHONY: test-fetch fetch-tb
 test: test-fetch

@@ -1,0 +1,192 @@
+#!/usr/bin/env python3
+"""Draw and run the one-line RTL mutants of dv/mutants/mutants.tsv."""
+import argparse
+import csv
+import re
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+WAIVERS = ROOT / "dv" / "mutants" / "waivers.tsv"
+FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
+
+# Share of the 30 mutants per unit
+QUOTA = {"ctl": 4, "fetch": 5, "pre": 4, "rmd": 4, "rdo": 5, "tree": 4, "out": 4}
+
+# Test that each unit's mutants run against
+UNIT_TEST = {
+    "ctl": "test-top-quick",
+    "fetch": "test-fetch",
+    "pre": "test-top-quick",
+    "rmd": "test-top-quick",
+    "rdo": "test-rdo",
+    "tree": "test-top-quick",
+    "out": "test-top-quick",
+}
+
+# Build step of each test, run first so that a build error is never counted as a kill
+BUILD_OF = {"test-top-quick": "top-tb", "test-fetch": "fetch-tb", "test-rdo": "rdo-tb"}
+
+# Fault operators, tried in this order; the first that matches a line is used
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r"(?<![<>=!]) < (?!=)", " <= "),
+    (r"(?<![<>=!]) > (?!=)", " >= "),
+    (r" >= ", " > "),
+    (r"(?<![+]) \+ (?![+])", " - "),
+    (r"(?<![-]) - (?![-])", " + "),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r"!(?!=)", ""),
+    (r"~", ""),
+]
+
+CONTROL = re.compile(r"\b(if|else|case)\b|valid|ready|state|count|busy|done|full|empty|last|first|release|pending")
+SKIP = re.compile(
+    r"^\s*(//|import|module|endmodule|input|output|localparam|parameter|typedef|logic|assert|assume|cover|\$)"
+)
+
+
+def candidate_lines(unit):
+    lines = []
+    for path in sorted((ROOT / "rtl" / unit).glob("*.sv")):
+        text = path.read_text().splitlines()
+        for number, line in enumerate(text, start=1):
+            code = line.split("//")[0]
+            if not code.strip() or SKIP.search(code):
+                continue
+            for pattern, replacement in OPERATORS:
+                if re.search(pattern, code):
+                    new = re.sub(pattern, replacement, code, count=1) + line[len(code):]
+                    kind = "control" if CONTROL.search(code) else "data"
+                    lines.append((path.relative_to(ROOT).as_posix(), number, line, new, kind))
+                    break
+    return lines
+
+
+def shuffled(items, seed):
+    # shuf with a fixed random source, so the draw can be repeated
+    source = ROOT / "build" / "mutants" / "random_source"
+    source.parent.mkdir(parents=True, exist_ok=True)
+    source.write_bytes(bytes((seed * 7919 + i * 104729) % 251 for i in range(1 << 16)))
+    text = "\n".join(str(i) for i in range(len(items)))
+    out = subprocess.run(["shuf", f"--random-source={source}"], input=text, capture_output=True, text=True,
+                         check=True)
+    return [items[int(i)] for i in out.stdout.split()]
+
+
+def draw():
+    if TABLE.exists():
+        sys.exit(f"{TABLE.relative_to(ROOT)} exists; the table is drawn once")
+    rows = []
+    for seed, (unit, quota) in enumerate(QUOTA.items(), start=1):
+        pool = shuffled(candidate_lines(unit), seed)
+        control = [c for c in pool if c[4] == "control"]
+        data = [c for c in pool if c[4] == "data"]
+        picks = []
+        while len(picks) < quota and (control or data):
+            want = control if (len(picks) % 2 == 0 and control) or not data else data
+            picks.append(want.pop(0))
+        if len(picks) < quota:
+            sys.exit(f"unit {unit}: only {len(picks)} candidate lines")
+        for path, number, old, new, kind in picks:
+            rows.append({"id": len(rows) + 1, "unit": unit, "kind": kind, "file": path, "line": number,
+                         "old": old.strip(), "new": new.strip(), "test": UNIT_TEST[unit]})
+    TABLE.parent.mkdir(parents=True, exist_ok=True)
+    with TABLE.open("w", newline="") as handle:
+        writer = csv.DictWriter(handle, FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+    print(f"drew {len(rows)} mutants into {TABLE.relative_to(ROOT)}")
+    return 0
+
+
+def copy_tree(work):
+    if work.exists():
+        shutil.rmtree(work)
+    work.mkdir(parents=True)
+    for item in ["rtl", "dv", "Makefile"]:
+        source = ROOT / item
+        if source.is_dir():
+            shutil.copytree(source, work / item)
+        else:
+            shutil.copy2(source, work / item)
+
+
+def apply(work, row):
+    target = work / row["file"]
+    text = target.read_text().splitlines(keepends=True)
+    number = int(row["line"])
+    if number > len(text) or text[number - 1].strip() != row["old"]:
+        return False
+    line = text[number - 1]
+    indent = line[: len(line) - len(line.lstrip())]
+    text[number - 1] = indent + row["new"] + "\n"
+    target.write_text("".join(text))
+    return True
+
+
+def run_one(row, timeout):
+    work = ROOT / "build" / "mutants" / f"m{row['id']}"
+    copy_tree(work)
+    if not apply(work, row):
+        return "line gone"
+    with (work / "run.log").open("w") as log:
+        build = subprocess.run(["make", "-C", str(work), BUILD_OF[row["test"]]], stdout=log,
+                               stderr=subprocess.STDOUT, timeout=timeout)
+        if build.returncode != 0:
+            return "build error"
+        test = subprocess.run(["make", "-C", str(work), row["test"]], stdout=log, stderr=subprocess.STDOUT,
+                              timeout=timeout)
+    return "killed" if test.returncode != 0 else "survived"
+
+
+def run(units, ids, timeout):
+    with TABLE.open() as handle:
+        rows = list(csv.DictReader(handle, delimiter="\t"))
+    waived = {}
+    if WAIVERS.exists():
+        for line in WAIVERS.read_text().splitlines()[1:]:
+            if line.strip():
+                mutant, reason = line.split("\t", 1)
+                waived[mutant] = reason
+    killed = failed = 0
+    for row in rows:
+        if row["unit"] not in units or (ids and row["id"] not in ids):
+            continue
+        verdict = run_one(row, timeout)
+        if verdict == "killed":
+            killed += 1
+        elif verdict == "survived" and row["id"] in waived:
+            verdict = f"survived, waived: {waived[row['id']]}"
+            killed += 1
+        else:
+            failed += 1
+        print(f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']}: {verdict}", flush=True)
+    print(f"{killed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    sub.add_parser("draw")
+    runner = sub.add_parser("run")
+    runner.add_argument("--units", default=",".join(QUOTA))
+    runner.add_argument("--ids", default="")
+    runner.add_argument("--timeout", type=int, default=1800)
+    args = parser.parse_args()
+    if args.command == "draw":
+        return draw()
+    ids = set(args.ids.split(",")) if args.ids else set()
+    return run(set(args.units.split(",")), ids, args.timeout)
+
+
+if __name__ == "__main__":
+    sys.exit(main())

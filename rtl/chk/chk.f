@@ -9,3 +9,7 @@ rtl/chk/tpz_fetch_chk.sv
 rtl/chk/tpz_fetch_bind.sv
 rtl/chk/tpz_tree_chk.sv
 rtl/chk/tpz_tree_bind.sv
+rtl/chk/tpz_pre_chk.sv
+rtl/chk/tpz_pre_bind.sv
+rtl/chk/tpz_rmd_chk.sv
+rtl/chk/tpz_rmd_bind.sv

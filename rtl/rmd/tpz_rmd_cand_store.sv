@@ -1,0 +1,64 @@
+// Double-buffered candidate store between the rough search and tpz_tree
+//
+// Each half holds one cand_t per PU of a CTU. A written bit per entry lets a
+// half be emptied in one cycle at the start of a CTU: entries the search does
+// not write read back as zero, which is a count of zero.
+module tpz_rmd_cand_store
+  import tpz_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic               clear,
+    input logic               clear_half,
+    input logic               wr_en,
+    input logic               wr_half,
+    input logic  [PuIdxW-1:0] wr_pu,
+    input cand_t              wr_entry,
+
+    tpz_cand_rd_if.store cand_rd
+);
+
+  localparam int unsigned Depth = 2 * NumPus;
+  localparam int unsigned AddrW = $clog2(Depth);
+
+  function automatic logic [AddrW-1:0] address(input logic half, input logic [PuIdxW-1:0] pu);
+    return half ? AddrW'(pu) + AddrW'(NumPus) : AddrW'(pu);
+  endfunction
+
+  // Entry written since the half was cleared
+  logic [1:0][NumPus-1:0] written;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) written <= '0;
+    else begin
+      if (clear) written[clear_half] <= '0;
+      if (wr_en) written[wr_half][wr_pu] <= 1'b1;
+    end
+  end
+
+  // Read side
+  logic  rd_written;
+  cand_t rd_word;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) rd_written <= 1'b0;
+    else if (cand_rd.en) rd_written <= written[cand_rd.half][cand_rd.pu];
+  end
+
+  tpz_ram_1r1w #(
+      .Depth(Depth),
+      .Width($bits(cand_t))
+  ) u_ram (
+      .clk    (clk),
+      .wr_en  (wr_en),
+      .wr_addr(address(wr_half, wr_pu)),
+      .wr_data(wr_entry),
+      .rd_en  (cand_rd.en),
+      .rd_addr(address(cand_rd.half, cand_rd.pu)),
+      .rd_data(rd_word)
+  );
+
+  assign cand_rd.rdata = rd_written ? rd_word : '0;
+
+endmodule

@@ -91,7 +91,8 @@ def draw():
         data = [c for c in pool if c[4] == "data"]
         picks = []
         while len(picks) < quota and (control or data):
-            want = control if (len(picks) % 2 == 0 and control) or not data else data
+            control_turn = (len(rows) + len(picks)) % 2 == 0
+            want = control if (control_turn and control) or not data else data
             picks.append(want.pop(0))
         if len(picks) < quota:
             sys.exit(f"unit {unit}: only {len(picks)} candidate lines")

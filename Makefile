@@ -10,7 +10,7 @@ VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
 
-.PHONY: all lint lint-verilator lint-slang elab test mutants synth pnr clean
+.PHONY: all lint lint-verilator lint-slang elab test mutants clean
 all: lint test elab
 
 lint: lint-verilator lint-slang
@@ -28,6 +28,11 @@ lint-slang:
 elab:
 	mkdir -p $(BUILD)/elab
 	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
+
+# Mutants of the units whose own tests run; tpz_pre and tpz_rmd join with their testbenches
+MUTANT_UNITS ?= ctl,fetch,rdo,tree,out
+mutants:
+	python3 dv/scripts/mutants.py run --units $(MUTANT_UNITS)
 
 # Unit and top-level tests add their rules here
 include $(wildcard dv/*/*.mk dv/units/*/*.mk)

@@ -15,6 +15,7 @@ rtl/if/tpz_fs_rd_if.sv
 rtl/if/tpz_done_ctu_if.sv
 rtl/mem/tpz_ram_1rw.sv
 rtl/mem/tpz_ram_1r1w.sv
+rtl/mem/tpz_fifo.sv
 -f rtl/ctl/ctl.f
 -f rtl/fetch/fetch.f
 -f rtl/pre/pre.f

@@ -737,7 +737,12 @@ int main(int argc, char** argv) {
   try {
     Options options = parse_options(argc, argv);
     Harness harness(options, context.get());
-    return harness.run();
+    const int status = harness.run();
+#if VM_COVERAGE
+    // The counters live in the model, so they are written before the harness goes away
+    context->coveragep()->write();
+#endif
+    return status;
   } catch (const std::exception& failure) {
     std::printf("FAIL: %s\n", failure.what());
     return 2;

@@ -85,6 +85,28 @@ module tpz_ctl_chk
     prior_live_count <= live_count;
   end
 
+  // Tags in push order, to check that fetch always gets the oldest
+  tag_t push_order[QueueDepth];
+  logic [QueueCountW-1:0] order_count;
+  // The top bit of order_tail is set only for a full queue, which never takes a push
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [QueueCountW-1:0] order_tail;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign order_tail = order_count - QueueCountW'(commit);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      order_count <= '0;
+    end else begin
+      if (commit) begin
+        for (int unsigned i = 0; i + 1 < QueueDepth; i++) push_order[i] <= push_order[i+1];
+      end
+      if (push_accept) push_order[order_tail[QueueCountW-2:0]] <= free_tag;
+      order_count <= order_count + QueueCountW'(push_accept) - QueueCountW'(commit);
+    end
+  end
+
   // APB manager
   apb_setup_before_access :
   assert property (@(posedge clk) disable iff (!rst_n) !(psel && penable) || prior_setup);
@@ -115,6 +137,10 @@ module tpz_ctl_chk
   commit_of_queued :
   assert property (@(posedge clk) disable iff (!rst_n)
       !pic_valid || (pic_tag < TagW'(RingDepth) && queued[pic_tag]));
+
+  commit_of_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !pic_valid || (order_count != '0 && pic_tag == push_order[0]));
 
   release_of_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -30,14 +30,3 @@ bind tpz_out tpz_out_chk u_out_chk (
     .width_left    (width_left),
     .height_left   (height_left)
 );
-
-bind tpz_out_fifo tpz_out_fifo_chk #(
-    .Depth (Depth),
-    .CountW(CountW)
-) u_fifo_chk (
-    .clk  (clk),
-    .rst_n(rst_n),
-    .push (push),
-    .pop  (pop),
-    .count(count)
-);

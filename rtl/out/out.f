@@ -1,4 +1,3 @@
-rtl/out/tpz_out_fifo.sv
 rtl/out/tpz_out_port.sv
 rtl/out/tpz_out_mpm.sv
 rtl/out/tpz_out_syn.sv

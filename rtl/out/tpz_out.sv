@@ -196,7 +196,7 @@ module tpz_out
   assign rec_has_end = rec_pending != '0 || rec_pic_end;
   assign report = !tag_empty && syn_has_end && rec_has_end;
 
-  tpz_out_fifo #(
+  tpz_fifo #(
       .Width(TagW),
       .Depth(TagDepth)
   ) u_tags (
@@ -206,7 +206,11 @@ module tpz_out
       .push_data(ctu_in.info.desc.tag),
       .pop      (report),
       .head     (tag_head),
-      .empty    (tag_empty)
+      .empty    (tag_empty),
+      // At most one last CTU per picture is pending here, so the full flag is left open
+      /* verilator lint_off PINCONNECTEMPTY */
+      .full     ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   always_ff @(posedge clk) begin

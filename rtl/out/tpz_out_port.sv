@@ -46,7 +46,7 @@ module tpz_out_port
   // The output register reloads whenever it is empty or its beat is taken
   assign load = !buffer_empty && (!valid_q || tready);
 
-  tpz_out_fifo #(
+  tpz_fifo #(
       .Width($bits(beat_t)),
       .Depth(Depth)
   ) u_buffer (
@@ -56,7 +56,11 @@ module tpz_out_port
       .push_data(push_beat),
       .pop      (load),
       .head     (head_beat),
-      .empty    (buffer_empty)
+      .empty    (buffer_empty),
+      // Credits keep this FIFO from filling, so its full flag is left open
+      /* verilator lint_off PINCONNECTEMPTY */
+      .full     ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   // Beat credits

@@ -126,7 +126,7 @@ module tpz_out_syn
     end
   end
 
-  tpz_out_fifo #(
+  tpz_fifo #(
       .Width($bits(dl_entry_t)),
       .Depth(PrefetchDepth)
   ) u_prefetch (
@@ -136,7 +136,11 @@ module tpz_out_syn
       .push_data(dl_rdata),
       .pop      (entry_pop),
       .head     (entry),
-      .empty    (entry_empty)
+      .empty    (entry_empty),
+      // The prefetch credit keeps this FIFO from filling, so its full flag is left open
+      /* verilator lint_off PINCONNECTEMPTY */
+      .full     ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   // Residual blocks of the head entry

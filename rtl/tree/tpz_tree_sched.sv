@@ -363,7 +363,7 @@ module tpz_tree_sched
   assign res_valid[1] = result1.valid;
 
   for (genvar l = 0; l < NumLanes; l++) begin : g_flight
-    tpz_tree_fifo #(
+    tpz_fifo #(
         .Width($bits(flight_t)),
         .Depth(InFlight)
     ) u_flight (

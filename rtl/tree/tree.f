@@ -1,4 +1,3 @@
-rtl/tree/tpz_tree_fifo.sv
 rtl/tree/tpz_tree_nbr.sv
 rtl/tree/tpz_tree_sched.sv
 rtl/tree/tpz_tree_walk.sv

@@ -1,5 +1,5 @@
-// Assertions for the register FIFOs of tpz_out
-module tpz_out_fifo_chk #(
+// Assertions for every register FIFO
+module tpz_fifo_chk #(
     parameter int unsigned Depth  = 4,
     parameter int unsigned CountW = 3
 ) (

@@ -1,5 +1,5 @@
-// Register FIFO for the jobs in flight on one lane
-module tpz_tree_fifo #(
+// Small register FIFO
+module tpz_fifo #(
     parameter  int unsigned Width  = 8,
     parameter  int unsigned Depth  = 8,
     localparam int unsigned PtrW   = $clog2(Depth),
@@ -17,7 +17,7 @@ module tpz_tree_fifo #(
 
   // Pointers wrap on their own, so the depth must be a power of two
   if ((1 << PtrW) != Depth) begin : g_depth_check
-    $error("tpz_tree_fifo depth must be a power of two");
+    $error("tpz_fifo depth must be a power of two");
   end
 
   logic [Width-1:0] entries[Depth];

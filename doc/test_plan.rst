@@ -29,6 +29,12 @@ Test                        What it shows
                             bursts, at most eight outstanding, padded slot
                             contents and downsampled copies, descriptors and
                             slot back-pressure
+``test-rdo``                both lanes on 16x16 luma and 8x8 chroma DC jobs
+                            against the model's prediction, transforms,
+                            quantization and rates, at both bit depths, QPs 0
+                            to 51, chroma offsets, extreme and noisy content,
+                            random gaps and back-pressure, slot changes and
+                            reset in mid-traffic
 ``test-top``                pictures of several sizes, both formats and both
                             bit depths at several QPs, back to back, under
                             200-cycle latency and 10% stalls, bit-exact with
@@ -36,6 +42,12 @@ Test                        What it shows
                             stall seeds and two latencies give identical
                             streams
 ==========================  ==================================================
+
+``make formal`` proves the picture queue of tpz_ctl, the AXI issue rules of
+tpz_fetch and the FIFOs and stream stages of tpz_out, ``make coverage``
+measures line and branch coverage over the top-level list, and ``make
+mutants`` runs the one-line faults of ``dv/mutants/mutants.tsv`` against the
+tests named in that table (see the verification document).
 
 Planned tests
 -------------

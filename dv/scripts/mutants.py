@@ -2,15 +2,18 @@
 """Draw and run the one-line RTL mutants of dv/mutants/mutants.tsv."""
 import argparse
 import csv
+import os
 import re
 import shutil
 import subprocess
 import sys
+from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WAIVERS = ROOT / "dv" / "mutants" / "waivers.tsv"
+EQUIVALENT = ROOT / "dv" / "mutants" / "equivalent.tsv"
 FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
 
 # Share of the 30 mutants per unit
@@ -118,6 +121,9 @@ def copy_tree(work):
             shutil.copytree(source, work / item)
         else:
             shutil.copy2(source, work / item)
+    # The model and the pictures do not depend on the RTL, so every copy reuses them
+    for item in ["model", "pics"]:
+        shutil.copytree(ROOT / "build" / item, work / "build" / item)
 
 
 def apply(work, row):
@@ -133,36 +139,83 @@ def apply(work, row):
     return True
 
 
-def run_one(row, timeout):
+def run_one(row, timeout, jobs):
     work = ROOT / "build" / "mutants" / f"m{row['id']}"
     copy_tree(work)
     if not apply(work, row):
         return "line gone"
+    make = ["make", "-C", str(work), f"JOBS={jobs}", f"TEST_JOBS={jobs}"]
     with (work / "run.log").open("w") as log:
-        build = subprocess.run(["make", "-C", str(work), BUILD_OF[row["test"]]], stdout=log,
-                               stderr=subprocess.STDOUT, timeout=timeout)
-        if build.returncode != 0:
-            return "build error"
-        test = subprocess.run(["make", "-C", str(work), row["test"]], stdout=log, stderr=subprocess.STDOUT,
-                              timeout=timeout)
+        try:
+            build = subprocess.run(make + [BUILD_OF[row["test"]]], stdout=log, stderr=subprocess.STDOUT,
+                                   timeout=timeout)
+            if build.returncode != 0:
+                return "build error"
+            test = subprocess.run(make + [row["test"]], stdout=log, stderr=subprocess.STDOUT, timeout=timeout)
+        except subprocess.TimeoutExpired:
+            # A wall-clock time-out is not a kill; only the testbench's own watchdog counts
+            return "time-out"
     return "killed" if test.returncode != 0 else "survived"
 
 
-def run(units, ids, timeout):
-    with TABLE.open() as handle:
-        rows = list(csv.DictReader(handle, delimiter="\t"))
-    waived = {}
-    if WAIVERS.exists():
-        for line in WAIVERS.read_text().splitlines()[1:]:
+def file_list(root, list_file):
+    files = []
+    for line in (root / list_file).read_text().split():
+        if line == "-f":
+            continue
+        if line.endswith(".f"):
+            files += file_list(root, line)
+        else:
+            files.append(str(root / line))
+    return files
+
+
+def prove_equivalent(row, timeout):
+    # eqy compares the mutated module with the original over the whole design's sources
+    work = ROOT / "build" / "mutants" / f"m{row['id']}"
+    top = re.search(r"^module\s+(\w+)", (ROOT / row["file"]).read_text(), re.M).group(1)
+    script = []
+    for side, root in (("gold", ROOT), ("gate", work)):
+        script += [f"[{side}]", f"read_slang --allow-toplevel-iface-ports --top {top} " + " ".join(file_list(root, "rtl/tpz.f")),
+                   f"prep -top {top}", "memory_map", "opt -full", ""]
+    script += ["[strategy simple]", "use sat", "depth 5", ""]
+    (work / "equiv.eqy").write_text("\n".join(script))
+    try:
+        result = subprocess.run(["eqy", "-f", "equiv.eqy"], cwd=work, capture_output=True, text=True,
+                                timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return False
+    return result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout
+
+
+def read_reasons(path):
+    reasons = {}
+    if path.exists():
+        for line in path.read_text().splitlines()[1:]:
             if line.strip():
                 mutant, reason = line.split("\t", 1)
-                waived[mutant] = reason
+                reasons[mutant] = reason
+    return reasons
+
+
+def run(units, ids, timeout, parallel):
+    with TABLE.open() as handle:
+        rows = list(csv.DictReader(handle, delimiter="\t"))
+    waived = read_reasons(WAIVERS)
+    equivalent = read_reasons(EQUIVALENT)
+    if len(waived) > 2:
+        sys.exit("at most two survivors may be waived")
+    subprocess.run(["make", "-C", str(ROOT), "model-lib", "pictures"], check=True, stdout=subprocess.DEVNULL)
+    chosen = [row for row in rows if row["unit"] in units and (not ids or row["id"] in ids)]
+    jobs = max(1, (os.cpu_count() or 2) // parallel)
+    with ThreadPoolExecutor(max_workers=parallel) as pool:
+        verdicts = list(pool.map(lambda row: run_one(row, timeout, jobs), chosen))
     killed = failed = 0
-    for row in rows:
-        if row["unit"] not in units or (ids and row["id"] not in ids):
-            continue
-        verdict = run_one(row, timeout)
-        if verdict == "killed":
+    for row, verdict in zip(chosen, verdicts):
+        if verdict == "survived" and row["id"] in equivalent:
+            verdict = "survived, proved equivalent by eqy" if prove_equivalent(row, timeout) else \
+                "survived, eqy did not prove it equivalent"
+        if verdict == "killed" or verdict.endswith("proved equivalent by eqy"):
             killed += 1
         elif verdict == "survived" and row["id"] in waived:
             verdict = f"survived, waived: {waived[row['id']]}"
@@ -182,11 +235,12 @@ def main():
     runner.add_argument("--units", default=",".join(QUOTA))
     runner.add_argument("--ids", default="")
     runner.add_argument("--timeout", type=int, default=1800)
+    runner.add_argument("--parallel", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     args = parser.parse_args()
     if args.command == "draw":
         return draw()
     ids = set(args.ids.split(",")) if args.ids else set()
-    return run(set(args.units.split(",")), ids, args.timeout)
+    return run(set(args.units.split(",")), ids, args.timeout, args.parallel)
 
 
 if __name__ == "__main__":

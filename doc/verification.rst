@@ -1,0 +1,202 @@
+Formal proofs and coverage
+==========================
+
+Simulation shows that the streams are bit-exact, but it rarely reaches the
+corners of the control logic, such as a full queue meeting a commit and a
+release in one cycle or a burst that ends exactly on a 4 KB boundary. We prove
+those rules with SymbiYosys on small wrappers around the units, and we measure
+how much of the RTL the top-level tests reach.
+
+Formal proofs
+-------------
+
+``make formal`` runs every ``.sby`` file in ``syn/formal``. Each one reads its
+unit and a wrapper from ``dv/formal`` with ``read_slang -D FORMAL``. The
+wrapper drives the unit's inputs freely, restricts them only by the protocol
+of the neighbouring unit, and states the properties as immediate assertions.
+The target fails if any proof fails, is undecided or does not run. Output goes
+to ``build/formal``, with one log per proof.
+
+Every proof starts from reset and allows a reset in any later cycle. All
+proofs are unbounded. The k-induction depth in the table is the window the
+induction step needs, not a bound on the trace length.
+
+=================  ==================  ==========================  ============
+Proof              Unit                Engine                      Result
+=================  ==================  ==========================  ============
+``tpz_ctl_queue``  ``tpz_ctl``         smtbmc bitwuzla, k-ind. 2   unbounded
+``tpz_fetch_ar``   ``tpz_fetch_ar``    abc pdr                     unbounded
+``tpz_out_port``   ``tpz_out_port``    smtbmc bitwuzla, k-ind. 3   unbounded
+``tpz_out_rec``    ``tpz_out_rec``     abc pdr                     unbounded
+``tpz_out_syn``    ``tpz_out_syn``     smtbmc bitwuzla, k-ind. 3   unbounded
+=================  ==================  ==========================  ============
+
+The whole run takes about 30 seconds on two cores.
+
+Picture queue and ring
+~~~~~~~~~~~~~~~~~~~~~~
+
+The wrapper keeps its own model of the queue, the entry states and the picture
+IDs, written from the interface specification, and compares ``tpz_ctl`` with
+it in every cycle. APB follows the protocol (setup, then access with the same
+payload), and fetch commits and out releases at random, including releases of
+tags that are not in flight. The rate tables are cut out, because they play no
+part in the queue. We prove that:
+
+* an accepted PUSH takes the lowest free entry, so no entry is allocated twice
+* the queued and in-flight sets and the queue order equal the model's, so no
+  queued picture is lost or duplicated
+* ``pic.valid`` is high exactly when something is queued, with the oldest tag
+* a release frees only an entry in flight, and a queued entry is never freed
+* ``STATUS`` reads return the model's QUEUED, LIVE and IDLE values
+* a PUSH is refused exactly when the model's rules refuse it, and
+  ``PUSH_ERROR`` reads return the model's reason
+
+The refusal rules are those of the interface specification, with two choices
+the specification leaves open. When several reasons apply, the lowest number
+is reported. A full ring with fewer than four queued pictures is refused with
+reason 1. That state needs ten live pictures, which the pipeline cannot hold,
+but fetch may commit at random in the proof.
+
+AXI read address side
+~~~~~~~~~~~~~~~~~~~~~
+
+The read planner (``tpz_fetch_ar``) is proved alone, because the rest of
+``tpz_fetch`` holds the source slots. Every ring entry shows one free
+configuration that passes the PUSH checks, the slot counts are free, and the
+subordinate may complete a burst at any time after it has taken it. We prove
+that the bursts taken and not completed, plus the one offered, never exceed
+eight, that every burst starts on a 16-byte beat and ends at or before the
+next 4 KB boundary, and that ``arvalid``, ``araddr`` and ``arlen`` hold until
+``arready``.
+
+Output stages of tpz_out
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The stream stage ``tpz_out_port`` is proved under the credit rule alone: a
+beat is issued only with a credit and pushed some time after its issue. Both
+packet builders are then proved to keep that rule, with the push exactly one
+cycle after the issue. Together this shows for both streams that:
+
+* the beat FIFO never overflows or underflows
+* beats leave in the order they were pushed, shown by following one beat
+  picked by the solver through the FIFO and the output register
+* ``tvalid`` holds with ``tdata``, ``tlast`` and ``tuser`` stable until
+  ``tready``, and is low in reset
+
+The syntax builder proof also covers the decision list prefetch FIFO (no
+overflow, no underflow, empty when a CTU starts) for any list contents. The
+tag FIFO that reports finished pictures is not proved, because its bound
+depends on the whole of ``tpz_out``. Its overflow assertion runs in
+simulation.
+
+Assertions in simulation
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each proved property also exists as a concurrent assertion in the checker
+modules of ``rtl/chk``, which every Verilator run binds. Three of them need
+more than the unit's ports, so the bind files also connect internal signals:
+
+* ``tpz_ctl_chk`` keeps its own copy of the shadow fields that the PUSH checks
+  read, built from the APB writes it sees, and the picture ID of every entry
+  it saw allocated. From these and the queue and ring state it computes the
+  refusal reason, and it asserts that every PUSH is accepted or refused (with
+  ``pslverr``) exactly by that reason and that ``PUSH_ERROR`` holds the last
+  one.
+* ``tpz_ctl_chk`` compares every occupied position of the ring's tag queue
+  (``u_ring.queue`` from ``u_ring.head``) with the tags in the order they were
+  pushed.
+* ``tpz_fifo_chk`` keeps a reference queue of the pushed data in every
+  ``tpz_fifo`` instance and asserts that the count matches and that the head
+  is always the oldest entry.
+
+Unlike the proofs, these only see the traffic the tests produce.
+
+Coverage
+--------
+
+``make coverage`` builds the top-level testbench a second time with
+``--coverage-line`` and ``--coverage-user``, in ``build/coverage``, and runs the top-level test list
+with every test writing its own data file. ``dv/scripts/coverage_report.py``
+merges the files with ``verilator_coverage`` and counts the line and branch
+points of the RTL. Points in ``rtl/chk`` and outside ``rtl`` are not counted.
+A point in a module with several instances counts as covered when any
+instance reaches it. The target fails below 90% of the line points or of the
+branch points, and it lists the first uncovered points.
+
+Exclusions are listed in ``dv/coverage/exclusions.txt``, one file, module,
+line range or cover point a line, each with its reason.
+
+Cover points
+~~~~~~~~~~~~
+
+The behaviours that the test plan claims for the current build are written as
+``cover property`` statements in the checkers, with labels starting ``c_``.
+The report lists every cover point with its hit count, summed over instances
+and tests, and the target fails when a point is never hit and not excluded,
+when no cover points are found at all, or when an exclusion names a point
+that does not exist. We read the counts from the merged coverage data, because
+covergroup ``get_coverage`` returns 0 in this Verilator. Verilator also
+folds a cover property inside a generate loop into one point for all
+iterations, so cover points are written outside generate loops.
+
+==========================  ==================================================
+Checker                     Cover points
+==========================  ==================================================
+``tpz_ctl_chk``             a PUSH refused for each of the four reasons, a
+                            queue of four, ten live entries, every entry
+                            reused, a PUSH accepted in the cycle of a
+                            release, an unmapped access, a W1C clear of
+                            ``PIC_DONE`` in the cycle it is set
+``tpz_fetch_chk``           eight bursts outstanding, a burst cut at a 4 KB
+                            boundary, a burst of merged rows, ``rready`` low
+                            while ``rvalid``, a right-edge and a bottom-edge
+                            CTU narrower than 64, a one-CTU-wide picture,
+                            both formats at both bit depths, QP 0 and 51,
+                            all slots taken, a stalled descriptor
+``tpz_rdo_chk``             both lanes with jobs in flight, a result stalled
+                            on each lane
+``tpz_tree_chk``            a CTU handed to tpz_out while it still holds the
+                            other half, a lane writing one half of the final
+                            store while tpz_out holds the other
+``tpz_out_chk``             each stream stalled on a ``tlast`` beat, the
+                            first beat of a picture's first packet with
+                            ``tuser`` on each stream, a picture done
+==========================  ==================================================
+
+The refusals, the unmapped access and the W1C clears come from the
+``apb_errors`` test, whose ``--apb-errors`` option makes the harness read an
+unmapped address and PUSH a bad geometry and a bad layout before the first
+picture, PUSH every picture a second time straight after it is accepted, and
+clear ``PIC_DONE`` in every other cycle while two or more pictures are
+unfinished. The harness checks ``pslverr``, ``PUSH_ERROR`` and ``IRQ_STATUS``
+for each of these against the interface specification.
+
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` holds 30 one-line faults, drawn once by
+``dv/scripts/mutants.py draw`` with ``shuf`` over the lines of the seven
+units, four or five a unit and half of them in control logic. Each row gives
+the old text, the new text and the test that must catch it: the unit's own
+testbench for tpz_fetch and tpz_rdo, and a short subset of the top-level list
+(``test-top-quick``) for the others. These are deliberate test faults. Each
+is applied to a copy of the tree under ``build/mutants``, never to the
+product, and the copy is built and tested. A mutant is killed when its test
+fails, a checker assertion fires or the testbench's cycle watchdog ends the
+run. A build error or a wall-clock time-out is not a kill and fails the
+target. A survivor listed in ``dv/mutants/equivalent.tsv`` passes only when
+eqy proves the mutated module equivalent to the original, and
+``dv/mutants/waivers.tsv`` may waive at most two survivors, each with its
+reason.
+
+``make mutants`` runs the rows of tpz_ctl, tpz_fetch, tpz_rdo, tpz_tree and
+tpz_out. The rows of tpz_pre and tpz_rmd join when those units have
+testbenches of their own, because no current test observes their results
+beyond the DC candidate.
+
+What was not run
+----------------
+
+Toggle coverage is not measured. The mutants of tpz_pre and tpz_rmd are not
+run.

@@ -141,7 +141,8 @@ on the order of their rows.
 
 ``Rmode`` is the luma mode cost (see Rate) with the most probable modes derived
 from the best rough modes of the left and above PUs of the same size, under the
-rules of the MPM section and with original-sample neighbours.
+rules of the MPM section and with original-sample neighbours. A neighbouring
+PU that was not rough-searched counts as DC.
 
 Candidates of a PU are kept sorted by ``Jrmd``, lower first, and among equal
 costs the lower mode number first. The candidate store entry of a PU holds the

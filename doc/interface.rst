@@ -70,7 +70,8 @@ APB
 
 The subordinate follows APB4 with no wait states: ``pready`` is high in every
 access phase outside reset. Reads return the register value and ignore
-``pstrb``. Writes update only the byte lanes whose strobe is set. An access to
+``pstrb``. Writes update only the byte lanes whose strobe is set. Address bits 1:0 are
+ignored, so an unaligned address reaches the register of its word. An access to
 an address with no register returns ``pslverr`` and zero read data, writes
 nothing, and sets ``IRQ_STATUS.UNMAPPED``.
 
@@ -170,13 +171,16 @@ reason in ``PUSH_ERROR``.
 ======  ========================================================================
 Reason  Refused when
 ======  ========================================================================
-1       four pictures are already queued
+1       four pictures are already queued, or all ten ring entries are live
 2       the picture ID equals that of a queued or in-flight picture
 3       width or height outside 64 to 4096 and 64 to 2160, not a multiple of
         16, QP above 51 or a chroma offset outside -12 to 12
 4       a base or stride not a multiple of 64 bytes, or a stride shorter than a
-        row (P010: ``2 * W`` for both planes, planar: ``W`` and ``W / 2``)
+        row (P010: ``2 * W`` for both planes, planar: ``W`` and ``W / 2``); all
+        three bases are checked, ``BASE_CR`` also for P010
 ======  ========================================================================
+
+When several reasons apply, ``PUSH_ERROR`` records the lowest.
 
 An accepted PUSH takes the lowest-numbered free ring entry, whose number is
 the picture's configuration tag, carried in every CTU header of the picture.

@@ -141,3 +141,36 @@ Rate tables and configuration
 tpz_ctl presents all ten ring entries and both table banks to every unit on
 ``tpz_cfg_if``. An entry does not change while it is committed or queued, so
 a unit may latch what it needs at any time during the CTU.
+
+Storage
+-------
+
+Every RAM is a ``tpz_ram_1rw`` or ``tpz_ram_1r1w`` wrapper. Simulation and
+lint see a behavioural array. Synthesis (``SYNTHESIS`` defined) keeps arrays
+of up to 4,096 bits in flops and tiles larger ones with the ASAP7 fakeram
+macros, which have one port and no write mask, or with the fakeregfile macros
+for two-port arrays. The wrapper registers the tile select for its read
+multiplexer and holds the last read word, because a macro's output is not
+defined after a cycle without a read and some units rely on the hold.
+
+=========================  ============  =====  ======================  =====
+Array                      Shape         Count  Macro                   Tiles
+=========================  ============  =====  ======================  =====
+fetch source slot          1rw 192x320   5      fakeram7_128x64         10
+fetch downsampled slot     1rw 96x160    5      fakeram7_128x64         3
+tree luma above line       1rw 256x160   1      fakeram7_256x32         5
+tree chroma above lines    1rw 128x160   2      fakeram7_128x64         3
+final store samples        1rw 384x160   4      fakeram7_128x64         9
+final store levels         1rw 384x256   4      fakeram7_128x64         12
+decision list              1rw 512x60    2      fakeram7_128x64         4
+rmd above line             1r1w 128x320  1      fakeregfile_128x64      5
+candidate store            1r1w 682x20   1      fakeregfile_128x64      6
+rdo original cache bank    1r1w 128x80   8      fakeregfile_128x64      2
+rdo prediction delay       1r1w 64x320   2      fakeregfile_64x64       5
+rdo lane results           1r1w 32x705   2      fakeregfile_32x46       16
+rdo level delay            1r1w 16x256   2      flops                   
+=========================  ============  =====  ======================  =====
+
+``make test-ram`` compares every shape's tiled build, with our own cycle models
+of the macros, against the behavioural build, and ``make ram-map-check`` has
+Yosys confirm that no memory over 4,096 bits is left in the synthesis view.

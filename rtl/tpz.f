@@ -13,6 +13,11 @@ rtl/if/tpz_result_if.sv
 rtl/if/tpz_fs_wr_if.sv
 rtl/if/tpz_fs_rd_if.sv
 rtl/if/tpz_done_ctu_if.sv
+rtl/mem/tpz_ram_macro_pkg.sv
+rtl/mem/tpz_ram_1rw_macro.sv
+rtl/mem/tpz_ram_1r1w_macro.sv
+rtl/mem/tpz_ram_1rw_tiled.sv
+rtl/mem/tpz_ram_1r1w_tiled.sv
 rtl/mem/tpz_ram_1rw.sv
 rtl/mem/tpz_ram_1r1w.sv
 rtl/mem/tpz_fifo.sv

@@ -1,4 +1,5 @@
 # Elaboration checks: no latch, no combinational loop, no undriven or multiply driven net
+tcl syn/macro_views.tcl
 read_slang -f rtl/tpz.f --top tpz_top
 hierarchy -check -top tpz_top
 proc

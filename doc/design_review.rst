@@ -66,8 +66,11 @@ Review of the plan
      - An eight-entry ring left room for only two queued pictures while six
        one-CTU pictures were in flight
      - minor
-     - ten-entry ring with a 4-bit tag
-     - planned: queue test with one-CTU pictures
+     - ten-entry ring with a 4-bit tag, and a picture is committed only
+       while fewer than six are in flight, because the pipeline's stores can
+       hold seven one-CTU pictures under stream back-pressure
+     - ``make test``: ring_full_one_ctu fills the ring with six pictures in
+       flight and four queued, and ``make formal`` proves the commit rule
    * - 7
      - The 4x4 loop could not close in 9 cycles with the mode decision inside
        it, and the cycle guard could not see chain time

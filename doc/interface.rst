@@ -134,31 +134,31 @@ and ``LAMBDA_RMD[q] = round(256 * sqrt(0.57 * 2^((q - 12) / 3)))``, the
 intra lambda of the HEVC test model at 8 bits, which the block scales for
 10-bit pictures.
 
-=====  ===============  =======  =====  ===============  =======
-Index  Name             Default  Index  Name             Default
-=====  ===============  =======  =====  ===============  =======
-0      SPLIT_CU0        16       18     LEVEL0 (``a=0``)  4
-1      SPLIT_CU1        16       19     ``a=1``          40
-2      PART_2NX2N       16       20     ``a=2``          64
-3      PART_NXN         16       21-32  ``a=3..14``      ``80 + 16 * (a - 3)``
-4      PREV_FLAG1       8        33     ``a=15``         255
-5      PREV_FLAG0       24       34     LEVEL_ESC        32
-6      MPM_IDX0         16       35     reserved         0
-7      MPM_IDX1         32
-8      MPM_IDX2         32
-9      REM_MODE         80
-10     CHROMA_DM        8
-11     CHROMA_OTHER     40
-12     SPLIT_TU0        16
-13     SPLIT_TU1        16
-14     CBF_LUMA0        8
-15     CBF_LUMA1        24
-16     CBF_CHROMA0      8
-17     CBF_CHROMA1      24
-=====  ===============  =======  =====  ===============  =======
+======  ==================  =======  ======  ==================  =======
+Index   Name                Default  Index   Name                Default
+======  ==================  =======  ======  ==================  =======
+0       SPLIT_CU0           16       18      LEVEL0 (``a=0``)    4
+1       SPLIT_CU1           16       19      ``a=1``             40
+2       PART_2NX2N          16       20      ``a=2``             64
+3       PART_NXN            16       21-31   ``a=3..13``         ``80 + 16 * (a - 3)``
+4       PREV_FLAG1          8        32      ``a=14``            255
+5       PREV_FLAG0          24       33      ``a=15``            255
+6       MPM_IDX0            16       34      LEVEL_ESC           32
+7       MPM_IDX1            32       35      reserved            0
+8       MPM_IDX2            32
+9       REM_MODE            80
+10      CHROMA_DM           8
+11      CHROMA_OTHER        40
+12      SPLIT_TU0           16
+13      SPLIT_TU1           16
+14      CBF_LUMA0           8
+15      CBF_LUMA1           24
+16      CBF_CHROMA0         8
+17      CBF_CHROMA1         24
+======  ==================  =======  ======  ==================  =======
 
 The cost defaults are the block's own starting estimates. The entry for
-``a = 14`` is 255 as well, because ``80 + 16 * 11`` does not fit in 8 bits.
+``a = 14`` is 255, because ``80 + 16 * 11`` does not fit in 8 bits.
 
 Pictures
 --------
@@ -186,7 +186,9 @@ An accepted PUSH takes the lowest-numbered free ring entry, whose number is
 the picture's configuration tag, carried in every CTU header of the picture.
 A picture is queued from its PUSH until tpz_fetch starts its first CTU, when
 its entry is committed, and in flight until its last CTU has left both
-streams, when the entry is released. Pictures are encoded in PUSH order.
+streams, when the entry is released. Pictures are encoded in PUSH order. At most six pictures are in flight:
+the oldest queued picture is committed only while fewer than six are, so the
+ring always has an entry for each of four queued pictures.
 At release ``IRQ_STATUS.PIC_DONE`` is set and ``DONE_ID`` takes the picture's
 ID. ``STATUS.IDLE`` is set when nothing is queued or in flight. ``irq`` is
 high while any bit of ``IRQ_STATUS`` is set together with its enable.

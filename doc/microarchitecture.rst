@@ -42,22 +42,22 @@ lost. Stages never stop at a picture boundary. Every unit reads the
 configuration fields it needs from the ring entry named by the CTU's tag, and
 latches them when it starts the CTU.
 
-================  ===============  ==========================================
-Interface         From, to         Payload
-================  ===============  ==========================================
-``tpz_pic_if``    ctl, fetch       tag of the oldest queued picture, taken when
-                                   fetch starts its first CTU (commit)
-``tpz_desc_if``   fetch, pre       CTU descriptor with its source slot
-``tpz_ctu_if``    pre, rmd         descriptor and preprocessing result
-``tpz_ctu_if``    rmd, tree        descriptor, preprocessing result and the
-                                   candidate store half written
-``tpz_desc_if``   tree, rdo        CTU start, so rdo can fill its original
-                                   cache from the slot
-``tpz_done_ctu_if`` tree, out      descriptor, final store half, decision list
-                                   length, CTU distortion and rate
-``tpz_done_if``   out, ctl         tag of a picture whose last CTU has left
-                                   both streams (release)
-================  ===============  ==========================================
+====================  ===============  ==========================================
+Interface             From, to         Payload
+====================  ===============  ==========================================
+``tpz_pic_if``        ctl, fetch       tag of the oldest queued picture, taken when
+                                       fetch starts its first CTU (commit)
+``tpz_desc_if``       fetch, pre       CTU descriptor with its source slot
+``tpz_ctu_if``        pre, rmd         descriptor and preprocessing result
+``tpz_ctu_if``        rmd, tree        descriptor, preprocessing result and the
+                                       candidate store half written
+``tpz_desc_if``       tree, rdo        CTU start, so rdo can fill its original
+                                       cache from the slot
+``tpz_done_ctu_if``   tree, out        descriptor, final store half, decision list
+                                       length, CTU distortion and rate
+``tpz_done_if``       out, ctl         tag of a picture whose last CTU has left
+                                       both streams (release)
+====================  ===============  ==========================================
 
 The CTU descriptor (``ctu_desc_t``) carries the tag, the CTU column and row,
 ``QpY``, first and last flags of the picture and the source slot index.

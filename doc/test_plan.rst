@@ -40,7 +40,10 @@ Test                        What it shows
                             200-cycle latency and 10% stalls, bit-exact with
                             the three invariants; the same pictures under two
                             stall seeds and two latencies give identical
-                            streams
+                            streams; every PUSH refusal reason, unmapped
+                            accesses and W1C writes meeting a set
+                            (apb_errors); a full ring of six pictures in
+                            flight and four queued (ring_full_one_ctu)
 ==========================  ==================================================
 
 ``make formal`` proves the picture queue of tpz_ctl, the AXI issue rules of
@@ -82,6 +85,4 @@ abort                       abort at every stage, during an abort, with a
                             the other's open, then a bit-exact picture
 reset                       reset in mid-traffic and an access in the first
                             cycle after it
-queue                       four PUSHes accepted while six one-CTU pictures
-                            are in flight, the fifth refused
 ==========================  ==================================================

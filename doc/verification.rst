@@ -110,14 +110,16 @@ more than the unit's ports, so the bind files also connect internal signals:
   ``tpz_fifo`` instance and asserts that the count matches and that the head
   is always the oldest entry.
 
-Unlike the proofs, these only see the traffic the tests produce.
+Unlike the proofs, these only see the traffic the tests produce. The
+tag-queue order was already partly checked by ``commit_of_oldest``, which
+compares only the head.
 
 Coverage
 --------
 
 ``make coverage`` builds the top-level testbench a second time with
-``--coverage-line`` and ``--coverage-user``, in ``build/coverage``, and runs the top-level test list
-with every test writing its own data file. ``dv/scripts/coverage_report.py``
+``--coverage-line`` and ``--coverage-user``, in ``build/coverage``, and runs
+the top-level test list with every test writing its own data file. ``dv/scripts/coverage_report.py``
 merges the files with ``verilator_coverage`` and counts the line and branch
 points of the RTL. Points in ``rtl/chk`` and outside ``rtl`` are not counted.
 A point in a module with several instances counts as covered when any
@@ -164,13 +166,27 @@ Checker                     Cover points
                             ``tuser`` on each stream, a picture done
 ==========================  ==================================================
 
-The refusals, the unmapped access and the W1C clears come from the
-``apb_errors`` test, whose ``--apb-errors`` option makes the harness read an
-unmapped address and PUSH a bad geometry and a bad layout before the first
-picture, PUSH every picture a second time straight after it is accepted, and
-clear ``PIC_DONE`` in every other cycle while two or more pictures are
-unfinished. The harness checks ``pslverr``, ``PUSH_ERROR`` and ``IRQ_STATUS``
-for each of these against the interface specification.
+The refusals, the unmapped access and the accesses that meet a release come
+from the ``apb_errors`` test. Its ``--apb-errors`` option makes the harness
+read an unmapped address and PUSH a bad geometry and a bad layout before the
+first picture, and PUSH every picture a second time straight after it is
+accepted, which is refused as a full queue or as an ID in use. While two or
+more pictures are unfinished, the harness also keeps APB busy with W1C clears
+of ``PIC_DONE`` and with PUSHes of the last picture's shadow set, made only
+while that picture is unfinished, so each must be refused. The harness checks
+``pslverr``, ``PUSH_ERROR`` and ``IRQ_STATUS`` against the interface
+specification, and the checker checks every reason exactly.
+
+Four cover points are excluded, each with its reason in the exclusion file:
+
+* The result stalls of both lanes. The lanes never offer a result in the same
+  cycle in this build, so tpz_tree takes every result at once. The tpz_rdo
+  testbench stalls results with random back-pressure.
+* Ten live entries, and every entry reused. Entry 9 is allocated only when the
+  ring is full. Under heavy stream back-pressure with one-CTU pictures the
+  pipeline holds at least seven pictures in flight, not six, so a full ring
+  can have three or fewer queued. The harness pushes whenever fewer than four
+  are queued and fails there, so no test in the list fills the ring.
 
 Mutants
 -------

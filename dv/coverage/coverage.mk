@@ -1,4 +1,4 @@
-# Line and branch coverage of the RTL over the top-level test list
+# Line, branch and cover-point coverage of the RTL over the top-level test list
 
 COV_DIR := $(BUILD)/coverage
 COV_BIN := $(COV_DIR)/top/obj/tpz_top_tb
@@ -8,7 +8,7 @@ VERILATOR_COV ?= verilator_coverage
 COV_MODEL_LIB := $(BUILD)/model/libtpzmodel.a
 COV_PICS := $(BUILD)/pics/.stamp
 COV_TB_FLAGS := --cc --exe --build -j $(JOBS) --assert -Wno-fatal \
-	--x-assign unique --x-initial unique --coverage-line \
+	--x-assign unique --x-initial unique --coverage-line --coverage-user \
 	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 .PHONY: coverage coverage-tb

@@ -298,8 +298,8 @@ module tpz_ctl_formal
       assert (dut.shadow.base_cr[AlignW-1:0] == base_cr_low);
       assert (dut.shadow.stride_y == stride_y && dut.shadow.stride_c == stride_c);
 
-      // Commit only of the oldest queued picture
-      assert (pic.valid == (count != '0));
+      // Commit only of the oldest queued picture, and only while fewer than six are in flight
+      assert (pic.valid == (count != '0 && $countones(in_flight) < RingDepth - QueueDepth));
       if (pic.valid) assert (pic.tag == order[0]);
 
       // Allocation of the lowest free entry only, and refusal exactly by the rules

@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Merges the Verilator coverage files of a test run and reports RTL line and branch coverage."""
+"""Merges the Verilator coverage files of a test run and reports RTL line, branch and cover-point
+coverage."""
 
 import argparse
 import collections
@@ -22,13 +23,13 @@ def read_exclusions(path):
                 continue
             words = line.split(None, 2)
             if len(words) < 3:
-                sys.exit(f"{path}:{number}: expected 'file|module|lines TARGET reason'")
+                sys.exit(f"{path}:{number}: expected 'file|module|lines|cover TARGET reason'")
             kind, target = words[0], words[1]
             if kind == "lines":
                 name, _, span = target.rpartition(":")
                 first, _, last = span.partition("-")
                 rules.append(("lines", name, int(first), int(last or first)))
-            elif kind in ("file", "module"):
+            elif kind in ("file", "module", "cover"):
                 rules.append((kind, target, 0, 0))
             else:
                 sys.exit(f"{path}:{number}: unknown kind {kind}")
@@ -44,6 +45,37 @@ def excluded(rules, path, line, module):
         if kind == "lines" and path == target and first <= line <= last:
             return True
     return False
+
+
+def cover_name(fields):
+    module = fields.get("page", "").partition("/")[2]
+    return f"{module}.{fields.get('o', '')}"
+
+
+def report_covers(covers, waived):
+    status = 0
+    if not covers:
+        print("FAIL: no cover points found in rtl/chk; the build needs --coverage-user")
+        return 1
+    unknown = sorted(waived - covers.keys())
+    for name in unknown:
+        print(f"FAIL: excluded cover point {name} does not exist")
+        status = 1
+    print(f"{'cover point':56} {'hits':>10}")
+    for name in sorted(covers):
+        count = covers[name]
+        note = ""
+        if count == 0 and name in waived:
+            note = "  excluded"
+        elif count == 0:
+            note = "  MISSED"
+            status = 1
+        elif name in waived:
+            note = "  hit, exclusion not needed"
+        print(f"{name:56} {count:10d}{note}")
+    missed = sum(1 for name, count in covers.items() if count == 0 and name not in waived)
+    print(f"cover points: {len(covers)}, missed {missed}, excluded {len(waived & covers.keys())}")
+    return status
 
 
 def main():
@@ -62,9 +94,11 @@ def main():
     subprocess.run([args.tool, "--write", args.merged] + inputs, check=True)
 
     rules = read_exclusions(args.exclusions)
+    waived = {target for kind, target, *_ in rules if kind == "cover"}
 
     # Instances of one module share a source point, which counts as hit if any instance hit it
     hits = {}
+    covers = {}
     with open(args.merged) as handle:
         for text in handle:
             match = POINT.match(text.rstrip("\n"))
@@ -73,6 +107,11 @@ def main():
             fields = dict(FIELD.findall(match.group(1)))
             path = os.path.relpath(fields.get("f", ""))
             kind = fields.get("t", "")
+            # Cover points are named checker.label, summed over instances
+            if kind == "user" and path.startswith(os.path.join("rtl", "chk")):
+                name = cover_name(fields)
+                covers[name] = covers.get(name, 0) + int(match.group(2))
+                continue
             if kind not in ("line", "branch"):
                 continue
             if not path.startswith("rtl" + os.sep) or path.startswith(os.path.join("rtl", "chk")):
@@ -102,12 +141,15 @@ def main():
         if percent < args.minimum:
             status = 1
 
+    status |= report_covers(covers, waived)
+
     misses = sorted(key for key, count in hits.items() if count == 0)
     if misses:
         print(f"first {min(args.misses, len(misses))} of {len(misses)} uncovered points:")
         for kind, path, line, _, what in misses[:args.misses]:
             print(f"    {path}:{line} {kind} {what}")
-    print(("PASS" if status == 0 else "FAIL") + f": minimum {args.minimum:.0f}% of lines and branches")
+    print(("PASS" if status == 0 else "FAIL") +
+          f": minimum {args.minimum:.0f}% of lines and branches, every cover point hit or excluded")
     return status
 
 

@@ -56,6 +56,7 @@ struct Options {
   uint64_t seed = 1;
   uint64_t watchdog = 200000;
   uint64_t reset_at = 0;
+  bool apb_errors = false;
   bool verbose = false;
 };
 
@@ -149,6 +150,9 @@ class Harness {
   void encode_all();
   void restart();
   void check_identity();
+  void check_apb_errors();
+  void push_refused(uint32_t reason_a, uint32_t reason_b);
+  void wait_cycles(uint64_t cycles);
   void check_tables(int bank, const tpz::Tables& expected);
   void write_tables(int bank, const tpz::Tables& tables);
   void prepare(PictureRun& run, int index);
@@ -169,6 +173,7 @@ class Harness {
   tpz::Tables tables_[2];
   bool ring_busy_[kRingDepth] = {};
   uint64_t last_release_cycle_ = 0;
+  int last_pushed_ = -1;
   uint64_t cycle_ = 0;
   int errors_ = 0;
 
@@ -288,6 +293,64 @@ void Harness::check_identity() {
   if (status != apb::kStatusIdle) error("STATUS after reset reads 0x%08x", status);
 }
 
+// An unmapped access, then PUSHes of an empty queue that break one rule each
+void Harness::check_apb_errors() {
+  bool slverr = false;
+  uint32_t data = apb_access(false, 0x020, 0, &slverr);
+  if (!slverr || data != 0) error("unmapped read gave pslverr %d data 0x%08x", slverr, data);
+  if (!(apb_read(apb::kIrqStatus) & apb::kIrqUnmapped)) error("unmapped read left UNMAPPED clear");
+
+  apb_write(apb::kPicId, 0x1234);
+  apb_write(apb::kPicSize, 72 | 64 << 16);
+  apb_write(apb::kPicFormat, 1);
+  apb_write(apb::kPicQp, 32);
+  apb_write(apb::kStride, 128 | 64 << 16);
+  push_refused(3, 3);
+
+  apb_write(apb::kPicSize, 64 | 64 << 16);
+  apb_write(apb::kBaseYLo, 0x20);
+  push_refused(4, 4);
+
+  apb_write(apb::kIrqStatus, apb::kIrqPushRefused | apb::kIrqUnmapped);
+  if (apb_read(apb::kIrqStatus) != 0) error("IRQ_STATUS not cleared by its W1C write");
+  if (apb_read(apb::kStatus) != apb::kStatusIdle) error("a refused PUSH changed STATUS");
+}
+
+// A refused PUSH may not leave the shadow set, so the next PUSH sees the same settings
+void Harness::push_refused(uint32_t reason_a, uint32_t reason_b) {
+  bool refused = false;
+  apb_write(apb::kCtrl, apb::kCtrlPush, &refused);
+  uint32_t reason = apb_read(apb::kPushError);
+  if (!refused || (reason != reason_a && reason != reason_b))
+    error("PUSH expected refused with reason %u or %u: pslverr %d, PUSH_ERROR %u", reason_a,
+          reason_b, refused, reason);
+  if (!(apb_read(apb::kIrqStatus) & apb::kIrqPushRefused))
+    error("refused PUSH left PUSH_REFUSED clear");
+}
+
+// With --apb-errors, the harness keeps APB busy while at least two pictures are unfinished, so
+// some accesses meet a release. It alternates W1C clears of PIC_DONE with PUSHes of the shadow
+// set, which still holds the ID of the last picture pushed. Those PUSHes are made only while that
+// picture is unfinished, so they must be refused. The last release stays visible for the end check.
+void Harness::wait_cycles(uint64_t cycles) {
+  uint64_t end = cycle_ + cycles;
+  while (cycle_ < end) {
+    int unfinished = 0;
+    for (const auto& run : runs_) unfinished += !run.released;
+    bool busy = options_.apb_errors && unfinished >= 2;
+    bool last_live = last_pushed_ >= 0 && !runs_[last_pushed_].released;
+    if (busy && last_live && (cycle_ & 2)) {
+      bool refused = false;
+      apb_write(apb::kCtrl, apb::kCtrlPush, &refused);
+      if (!refused) error("PUSH of a live picture ID accepted");
+    } else if (busy) {
+      apb_write(apb::kIrqStatus, apb::kIrqPicDone);
+    } else {
+      tick();
+    }
+  }
+}
+
 void Harness::check_tables(int bank, const tpz::Tables& expected) {
   uint32_t base = apb::kTableBank[bank];
   int mismatches = 0;
@@ -366,7 +429,7 @@ void Harness::push(PictureRun& run) {
             (unsigned long long)options_.watchdog);
       return;
     }
-    for (int i = 0; i < 32; ++i) tick();
+    wait_cycles(32);
   }
 
   const tpz::PicConfig& config = run.config;
@@ -417,6 +480,10 @@ void Harness::push(PictureRun& run) {
     pending_[kSyn].push_back({index, k});
     pending_[kRec].push_back({index, k});
   }
+  last_pushed_ = index;
+
+  // The same picture ID again is refused as in use, or as a full queue if this PUSH filled it
+  if (options_.apb_errors) push_refused(1, 2);
 }
 
 void Harness::collect() {
@@ -568,6 +635,7 @@ void Harness::encode_all() {
   check_tables(0, tables_[0]);
   check_tables(1, tables_[1]);
   apb_write(apb::kIrqEnable, apb::kIrqPicDone);
+  if (options_.apb_errors) check_apb_errors();
 
   bool uses_bank1 = false;
   for (const auto& run : runs_) uses_bank1 |= run.spec.bank == 1;
@@ -583,7 +651,7 @@ void Harness::encode_all() {
   uint64_t last_progress = cycle_;
   uint64_t last_beats = 0;
   while (!pending_[kSyn].empty() || !pending_[kRec].empty()) {
-    tick();
+    wait_cycles(1);
     uint64_t beats = sinks_[kSyn].beats() + sinks_[kRec].beats() + memory_.beats_delivered();
     if (beats != last_beats) {
       last_beats = beats;
@@ -600,6 +668,7 @@ void Harness::encode_all() {
 
 void Harness::restart() {
   psel_ = penable_ = false;
+  last_pushed_ = -1;
   tables_[1] = tables_[0];
   std::fill(std::begin(ring_busy_), std::end(ring_busy_), false);
   for (int stream = 0; stream < 2; ++stream) pending_[stream].clear();
@@ -722,6 +791,7 @@ Options parse_options(int argc, char** argv) {
     else if (arg == "--seed") options.seed = std::stoull(value());
     else if (arg == "--watchdog") options.watchdog = std::stoull(value());
     else if (arg == "--reset-at") options.reset_at = std::stoull(value());
+    else if (arg == "--apb-errors") options.apb_errors = true;
     else if (arg == "--verbose") options.verbose = true;
     else throw std::runtime_error("unknown option " + arg);
   }

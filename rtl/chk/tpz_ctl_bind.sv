@@ -27,5 +27,8 @@ bind tpz_ctl tpz_ctl_chk u_ctl_chk (
     .free_tag    (free_tag),
     .released    (released),
     .irq_status  (irq_status),
-    .irq_enable  (irq_enable)
+    .irq_enable  (irq_enable),
+    .push_error  (push_error),
+    .ring_queue  (u_ring.queue),
+    .ring_head   (u_ring.head)
 );

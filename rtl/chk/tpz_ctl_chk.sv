@@ -4,7 +4,8 @@ module tpz_ctl_chk
 #(
     localparam int unsigned QueueCountW = $clog2(QueueDepth + 1),
     localparam int unsigned LiveCountW = $clog2(RingDepth + 1),
-    localparam int unsigned IrqW = 3
+    localparam int unsigned IrqW = 3,
+    localparam int unsigned QueuePtrW = $clog2(QueueDepth)
 ) (
     input logic clk,
     input logic rst_n,
@@ -36,7 +37,10 @@ module tpz_ctl_chk
     input tag_t                   free_tag,
     input logic                   released,
     input logic [       IrqW-1:0] irq_status,
-    input logic [       IrqW-1:0] irq_enable
+    input logic [       IrqW-1:0] irq_enable,
+    input logic [            2:0] push_error,
+    input tag_t                   ring_queue  [QueueDepth],
+    input logic [  QueuePtrW-1:0] ring_head
 );
 
   localparam int unsigned IrqPicDone = 0;
@@ -158,7 +162,8 @@ module tpz_ctl_chk
   assert property (@(posedge clk) disable iff (!rst_n) !commit || queue_count != '0);
 
   queue_valid_when_filled :
-  assert property (@(posedge clk) disable iff (!rst_n) pic_valid == (queue_count != '0));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pic_valid == (queue_count != '0 && $countones(in_flight) < RingDepth - QueueDepth));
 
   queue_matches_entries :
   assert property (@(posedge clk) disable iff (!rst_n) queued_count == queue_count);
@@ -192,6 +197,221 @@ module tpz_ctl_chk
   pic_done_sets_status :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(prior_rst_n && prior_released) || irq_status[IrqPicDone]);
+
+  // Push rule model
+  localparam logic [11:0] AddrCtrl = 12'h008;
+  localparam logic [11:0] AddrIrqStatus = 12'h010;
+  localparam logic [11:0] AddrPicId = 12'h040;
+  localparam logic [11:0] AddrPicSize = 12'h044;
+  localparam logic [11:0] AddrPicFormat = 12'h048;
+  localparam logic [11:0] AddrPicQp = 12'h04C;
+  localparam logic [11:0] AddrBaseYLo = 12'h050;
+  localparam logic [11:0] AddrBaseCbLo = 12'h058;
+  localparam logic [11:0] AddrBaseCrLo = 12'h060;
+  localparam logic [11:0] AddrStride = 12'h068;
+  localparam int unsigned AlignW = 6;
+  localparam int signed MaxOffset = 12;
+
+  logic access;
+  logic [11:0] word;
+  logic [31:0] strobe_mask;
+  logic [31:0] written;
+  logic [31:0] old_word;
+  logic [31:0] new_word;
+  logic push;
+  logic status_clear;
+
+  logic [PicIdW-1:0] model_pic_id;
+  logic [WidthW-1:0] model_width;
+  logic [HeightW-1:0] model_height;
+  src_format_e model_format;
+  qp_t model_qp;
+  logic signed [4:0] model_cb_offset;
+  logic signed [4:0] model_cr_offset;
+  logic [AlignW-1:0] model_base_y;
+  logic [AlignW-1:0] model_base_cb;
+  logic [AlignW-1:0] model_base_cr;
+  logic [15:0] model_stride_y;
+  logic [15:0] model_stride_c;
+  logic [PicIdW-1:0] entry_id[RingDepth];
+  logic [RingDepth-1:0] entry_used;
+  logic [RingDepth-1:0] entry_reused;
+
+  logic id_taken;
+  logic geometry_bad;
+  logic layout_bad;
+  logic [16:0] luma_bytes;
+  logic [16:0] chroma_bytes;
+  logic [2:0] reason;
+  logic [2:0] last_reason;
+
+  assign access = rst_n && psel && penable;
+  assign word   = {paddr[11:2], 2'b00};
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < 4; lane++) strobe_mask[8*lane+:8] = {8{pstrb[lane]}};
+  end
+
+  always_comb begin
+    case (word)
+      AddrPicId: old_word = 32'(model_pic_id);
+      AddrPicSize: old_word = {4'd0, model_height, 3'd0, model_width};
+      AddrPicFormat: old_word = 32'(model_format);
+      AddrPicQp: old_word = {11'd0, model_cr_offset, 3'd0, model_cb_offset, 2'd0, model_qp};
+      AddrBaseYLo: old_word = 32'(model_base_y);
+      AddrBaseCbLo: old_word = 32'(model_base_cb);
+      AddrBaseCrLo: old_word = 32'(model_base_cr);
+      AddrStride: old_word = {model_stride_c, model_stride_y};
+      default: old_word = '0;
+    endcase
+  end
+
+  assign written = (access && pwrite) ? pwdata & strobe_mask : '0;
+  assign new_word = (old_word & ~strobe_mask) | written;
+  assign push = access && pwrite && word == AddrCtrl && written[0];
+  assign status_clear = access && pwrite && word == AddrIrqStatus;
+
+  // Only the fields that the push checks read are kept
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      model_pic_id <= '0;
+      model_width <= '0;
+      model_height <= '0;
+      model_format <= FmtP010;
+      model_qp <= '0;
+      model_cb_offset <= '0;
+      model_cr_offset <= '0;
+      model_base_y <= '0;
+      model_base_cb <= '0;
+      model_base_cr <= '0;
+      model_stride_y <= '0;
+      model_stride_c <= '0;
+    end else if (access && pwrite) begin
+      case (word)
+        AddrPicId: model_pic_id <= new_word[PicIdW-1:0];
+        AddrPicSize: begin
+          model_width  <= new_word[WidthW-1:0];
+          model_height <= new_word[16+:HeightW];
+        end
+        AddrPicFormat: model_format <= src_format_e'(new_word[0]);
+        AddrPicQp: begin
+          model_qp <= new_word[QpW-1:0];
+          model_cb_offset <= new_word[12:8];
+          model_cr_offset <= new_word[20:16];
+        end
+        AddrBaseYLo: model_base_y <= new_word[AlignW-1:0];
+        AddrBaseCbLo: model_base_cb <= new_word[AlignW-1:0];
+        AddrBaseCrLo: model_base_cr <= new_word[AlignW-1:0];
+        AddrStride: begin
+          model_stride_y <= new_word[15:0];
+          model_stride_c <= new_word[31:16];
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      entry_used   <= '0;
+      entry_reused <= '0;
+    end else if (push_accept) begin
+      entry_id[free_tag] <= model_pic_id;
+      entry_used[free_tag] <= 1'b1;
+      entry_reused[free_tag] <= entry_used[free_tag];
+    end
+  end
+
+  always_comb begin
+    id_taken = 1'b0;
+    for (int unsigned e = 0; e < RingDepth; e++) begin
+      if (live[e] && entry_id[e] == model_pic_id) id_taken = 1'b1;
+    end
+  end
+
+  assign geometry_bad = model_width < WidthW'(MinWidth) || model_width > WidthW'(MaxWidth)
+      || model_width[3:0] != '0 || model_height < HeightW'(MinHeight)
+      || model_height > HeightW'(MaxHeight) || model_height[3:0] != '0
+      || model_qp > QpW'(MaxQp)
+      || int'(model_cb_offset) < -MaxOffset || int'(model_cb_offset) > MaxOffset
+      || int'(model_cr_offset) < -MaxOffset || int'(model_cr_offset) > MaxOffset;
+
+  assign luma_bytes = model_format == FmtP010 ? {3'd0, model_width, 1'b0} : {4'd0, model_width};
+  assign chroma_bytes = model_format == FmtP010 ? {3'd0, model_width, 1'b0}
+      : {5'd0, model_width[WidthW-1:1]};
+
+  assign layout_bad = model_base_y != '0 || model_base_cb != '0 || model_base_cr != '0
+      || model_stride_y[AlignW-1:0] != '0 || model_stride_c[AlignW-1:0] != '0
+      || 17'(model_stride_y) < luma_bytes || 17'(model_stride_c) < chroma_bytes;
+
+  // Several reasons report the lowest, and a full ring counts as a full queue
+  always_comb begin
+    if (order_count == QueueCountW'(QueueDepth) || live == '1) reason = 3'd1;
+    else if (id_taken) reason = 3'd2;
+    else if (geometry_bad) reason = 3'd3;
+    else if (layout_bad) reason = 3'd4;
+    else reason = 3'd0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) last_reason <= '0;
+    else if (push && reason != '0) last_reason <= reason;
+  end
+
+  push_request_decoded :
+  assert property (@(posedge clk) disable iff (!rst_n) push_request == push);
+
+  push_accepted_by_rule :
+  assert property (@(posedge clk) disable iff (!rst_n) !push || push_accept == (reason == '0));
+
+  push_refusal_reported :
+  assert property (@(posedge clk) disable iff (!rst_n) !push || pslverr == (reason != '0));
+
+  push_error_by_rule :
+  assert property (@(posedge clk) disable iff (!rst_n) push_error == last_reason);
+
+  // Tag queue order
+  for (genvar i = 0; i < QueueDepth; i++) begin : g_queue_order
+    logic [QueuePtrW-1:0] position;
+
+    assign position = ring_head + QueuePtrW'(i);
+
+    queue_in_push_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        order_count <= QueueCountW'(i) || ring_queue[position] == push_order[i]);
+  end
+
+  // Cover points
+  c_refused_queue_full :
+  cover property (@(posedge clk) disable iff (!rst_n) push && reason == 3'd1);
+
+  c_refused_id_in_use :
+  cover property (@(posedge clk) disable iff (!rst_n) push && reason == 3'd2);
+
+  c_refused_geometry :
+  cover property (@(posedge clk) disable iff (!rst_n) push && reason == 3'd3);
+
+  c_refused_layout :
+  cover property (@(posedge clk) disable iff (!rst_n) push && reason == 3'd4);
+
+  c_queue_of_four :
+  cover property (@(posedge clk) disable iff (!rst_n) queue_count == QueueCountW'(QueueDepth));
+
+  c_push_with_release :
+  cover property (@(posedge clk) disable iff (!rst_n) push && released);
+
+  c_unmapped_access :
+  cover property (@(posedge clk) disable iff (!rst_n) pslverr && !push);
+
+  c_clear_meets_set :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      status_clear && written[IrqPicDone] && released);
+
+  c_ring_full :
+  cover property (@(posedge clk) disable iff (!rst_n) live == '1);
+
+  c_every_entry_reused :
+  cover property (@(posedge clk) disable iff (!rst_n) entry_reused == '1);
 
   // Unknown values
   // Yosys proofs are two-valued and reject $isunknown, so formal builds skip these.

@@ -36,5 +36,10 @@ bind tpz_fetch tpz_fetch_chk u_fetch_chk (
     .seg_push       (seg_push),
     .seg_data_done  (seg_data_done),
     .seg_done       (seg_done),
-    .out_seg_end    (out_seg_end)
+    .out_seg_end    (out_seg_end),
+    .seg_entry      (seg_entry),
+    .ar_load        (u_ar.load_burst),
+    .ar_chunk_end   (u_ar.chunk_end),
+    .ar_burst_beats (u_ar.burst_beats),
+    .ar_row_beats   (u_ar.plane_beats_q)
 );

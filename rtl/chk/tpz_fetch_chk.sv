@@ -44,7 +44,16 @@ module tpz_fetch_chk
     input logic               seg_push,
     input logic               seg_data_done,
     input logic               seg_done,
-    input logic               out_seg_end
+    input logic               out_seg_end,
+    // Only the position, QP and layout fields feed cover points
+    /* verilator lint_off UNUSEDSIGNAL */
+    input seg_t               seg_entry,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    input logic                   ar_load,
+    input logic                   ar_chunk_end,
+    input logic [BurstBeatsW-1:0] ar_burst_beats,
+    input logic [  RowBeatsW-1:0] ar_row_beats
 );
 
   localparam int unsigned CountW = 5;
@@ -231,5 +240,45 @@ module tpz_fetch_chk
   a_seg_push_room :
   assert property (@(posedge clk) disable iff (!rst_n)
       seg_push |-> (wr_ptr - out_ptr) < SegPtrW'(NumSlots));
+
+  // Cover points
+  c_eight_outstanding :
+  cover property (@(posedge clk) disable iff (!rst_n) outstanding_q == CountW'(MaxOutstanding));
+  c_split_at_4k :
+  cover property (@(posedge clk) disable iff (!rst_n) ar_load && !ar_chunk_end);
+  c_merged_rows :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ar_load && ar_burst_beats > BurstBeatsW'(ar_row_beats));
+  c_rready_low :
+  cover property (@(posedge clk) disable iff (!rst_n) rvalid && !rready);
+  c_right_edge_ctu :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      seg_push && seg_entry.layout.width_code != 2'd3);
+  c_bottom_edge_ctu :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      seg_push && seg_entry.layout.height_code != 2'd3);
+  c_one_ctu_wide :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      seg_push && !seg_entry.layout.pair && seg_entry.ctu_x == '0);
+  c_p010_8bit :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      seg_push && seg_entry.layout.format == FmtP010 && !seg_entry.layout.bit_depth_10);
+  c_p010_10bit :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      seg_push && seg_entry.layout.format == FmtP010 && seg_entry.layout.bit_depth_10);
+  c_planar8_8bit :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      seg_push && seg_entry.layout.format == FmtPlanar8 && !seg_entry.layout.bit_depth_10);
+  c_planar8_10bit :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      seg_push && seg_entry.layout.format == FmtPlanar8 && seg_entry.layout.bit_depth_10);
+  c_qp_zero :
+  cover property (@(posedge clk) disable iff (!rst_n) seg_push && seg_entry.qp == '0);
+  c_qp_max :
+  cover property (@(posedge clk) disable iff (!rst_n) seg_push && seg_entry.qp == QpW'(MaxQp));
+  c_slots_exhausted :
+  cover property (@(posedge clk) disable iff (!rst_n) free_slots == '0);
+  c_desc_stalled :
+  cover property (@(posedge clk) disable iff (!rst_n) out_valid && !out_ready);
 
 endmodule

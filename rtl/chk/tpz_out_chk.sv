@@ -289,4 +289,16 @@ module tpz_out_chk
   a_pic_done_prompt :
   assert property (@(posedge clk) disable iff (!rst_n) !pics_owed || pic_done_valid);
 
+  // Cover points
+  c_syn_stall_on_last :
+  cover property (@(posedge clk) disable iff (!rst_n) syn_tvalid && syn_tlast && !syn_tready);
+  c_rec_stall_on_last :
+  cover property (@(posedge clk) disable iff (!rst_n) rec_tvalid && rec_tlast && !rec_tready);
+  c_syn_first_packet :
+  cover property (@(posedge clk) disable iff (!rst_n) syn_beat && !syn_open && syn_tuser != '0);
+  c_rec_first_packet :
+  cover property (@(posedge clk) disable iff (!rst_n) rec_beat && !rec_open && rec_tuser != '0);
+  c_pic_done :
+  cover property (@(posedge clk) disable iff (!rst_n) pic_done_valid);
+
 endmodule

@@ -126,6 +126,17 @@ module tpz_rdo_chk
     // verilog_format: on
   end
 
+  // Result stalls per lane
+  c_lane0_result_stalled :
+  cover property (@(posedge clk) disable iff (!rst_n) result_valid[0] && !result_ready[0]);
+
+  c_lane1_result_stalled :
+  cover property (@(posedge clk) disable iff (!rst_n) result_valid[1] && !result_ready[1]);
+
+  c_both_lanes_busy :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      g_lane[0].in_flight != '0 && g_lane[1].in_flight != '0);
+
   // Source slot: reads name only the slot of the open CTU, and it goes back once
   logic  held;
   slot_t held_slot;

@@ -140,6 +140,13 @@ module tpz_tree_chk
   a_dl_count :
   assert property (!(out_valid && out_info.dl_count == '0));
 
+  // Cover points
+  c_handover_while_read :
+  cover property (out_valid && out_ready && out_owns[!out_info.fs_half]);
+  c_both_halves_in_use :
+  cover property ((fs_wr_en[0] && out_owns[!fs_wr_half[0]])
+      || (fs_wr_en[1] && out_owns[!fs_wr_half[1]]));
+
   for (genvar l = 0; l < NumLanes; l++) begin : g_owner
     a_fs_wr_not_owned :
     assert property (!(fs_wr_en[l] && out_owns[fs_wr_half[l]]));

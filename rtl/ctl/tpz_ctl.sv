@@ -117,6 +117,9 @@ module tpz_ctl
   logic [RingDepth-1:0] live;
   logic [QueueCountW-1:0] queue_count;
   logic [LiveCountW-1:0] live_count;
+  logic [LiveCountW-1:0] flight_count;
+  logic queue_valid;
+  logic flight_room;
   cfg_t entry[RingDepth];
   logic released;
   logic [PicIdW-1:0] released_pic_id;
@@ -312,9 +315,9 @@ module tpz_ctl
       .queued         (queued),
       .in_flight      (in_flight),
       .queue_count    (queue_count),
-      .pic_valid      (pic.valid),
+      .pic_valid      (queue_valid),
       .pic_tag        (pic.tag),
-      .pic_ready      (pic.ready),
+      .pic_ready      (pic.ready && flight_room),
       .done_valid     (pic_done.valid),
       .done_tag       (pic_done.tag),
       .released       (released),
@@ -325,6 +328,18 @@ module tpz_ctl
     live_count = '0;
     for (int unsigned e = 0; e < RingDepth; e++) live_count += LiveCountW'(live[e]);
   end
+
+  // Commit limit
+  // We commit a picture only while fewer than six are in flight, because the
+  // pipeline can hold more one-CTU pictures than that and the queue needs its
+  // four free entries.
+  always_comb begin
+    flight_count = '0;
+    for (int unsigned e = 0; e < RingDepth; e++) flight_count += LiveCountW'(in_flight[e]);
+  end
+
+  assign flight_room = flight_count < LiveCountW'(RingDepth - QueueDepth);
+  assign pic.valid = queue_valid && flight_room;
 
   assign cfg.ring = entry;
 

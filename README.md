@@ -68,7 +68,9 @@ not built yet (see Known issues).
 
 ## Build and test
 
-The tests need Verilator 5, slang, Yosys with read_slang, g++ and ffmpeg.
+The checks need Verilator 5, slang, Yosys with read_slang, SymbiYosys with
+bitwuzla, eqy, g++, Python 3 and ffmpeg. `make elab` also reads the ASAP7
+macro views from the OpenROAD flow named by `FLOW_HOME`.
 
 ```
 make lint test elab

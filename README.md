@@ -31,7 +31,9 @@ and in-loop filtering are downstream blocks.
 
 ## Features
 
-What the current build does, each checked bit for bit against the C++ model:
+What the current build does. Both output streams are checked bit for bit
+against the C++ model, so every unit on the path is checked through them,
+except where a line below says otherwise.
 
 - APB4 register file with a ten-entry configuration ring, four queued
   pictures, PUSH checks with refusal reasons, picture-done interrupt and two
@@ -41,12 +43,14 @@ What the current build does, each checked bit for bit against the C++ model:
   planar source at 8 or 10 coded bits, picture edges padded by repetition,
   and a 2:1 downsampled copy of every CTU
 - Roberts-cross preprocessing of the downsampled CTU into depth ranges, TU
-  depth limits and seed modes
+  depth limits and seed modes (built, but its result is not used yet and is
+  checked only by the unit's assertions)
 - open-loop rough search on original samples with its own above line,
-  reference availability, substitution and smoothing, Hadamard SATD and a
-  sorted candidate store
+  reference availability, substitution, Hadamard SATD and a sorted candidate
+  store (only the DC candidate reaches the streams)
 - two RDO lanes at 16 samples per cycle with prediction, forward and inverse
-  transforms, quantization, reconstruction, SSE and rate estimates
+  8- and 16-point DCT, quantization, reconstruction, SSE and rate estimates
+  (8x8 and 16x16 DC jobs in this build)
 - Z-order CU walk with neighbour buffers, a double-buffered final CTU store
   with a bank bit per 4x4 block, MPM coding and both output streams under
   back-pressure
@@ -61,6 +65,7 @@ not built yet (see Known issues).
 
 - `doc/interface.rst`: ports, registers, APB, AXI and stream behaviour
 - `doc/algorithm.rst`: the bit-exact algorithm and both packet formats
+- `doc/preprocessing.rst`: what tpz_pre computes
 - `doc/microarchitecture.rst`: units, handshakes and stores
 - `doc/verification.rst` and `doc/test_plan.rst`: what is checked and how
 - `doc/design_review.rst`: the review of the plan and the tests that cover it
@@ -90,7 +95,8 @@ build (16x16 CUs and DC prediction).
 | Figure | Value | Target |
 |---|---|---|
 | Model self-tests | 381 passed, 0 failed | `make test-model` |
-| Top-level tests, bit-exact with all three invariants, 200-cycle latency and 10% stalls by default | 18 passed, 0 failed | `make test-top` |
+| Top-level tests, bit-exact with all three invariants, 200-cycle latency and 10% stalls by default | 20 passed, 0 failed | `make test-top` |
+| RAM wrapper tests, behavioural against macro tiling | 16 passed, 0 failed | `make test-ram` |
 | tpz_fetch unit tests | 15 passed, 0 failed | `make test-fetch` |
 | tpz_rdo unit tests | 19 passed, 0 failed | `make test-rdo` |
 | Cycles per CTU, 1280x720 P010 10-bit, push to last beat | 1,716 | `make test-top` (gradients_720p_p010_bd10_qp27) |
@@ -99,8 +105,10 @@ build (16x16 CUs and DC prediction).
 | RDO lane latency, 16x16 luma / 8x8 chroma | 90 / 78 cycles | `make test-rdo` (throughput_luma) |
 | RDO lane issue interval, 16x16 / 8x8 | 16 / 4 cycles | `make test-rdo` |
 | Formal proofs, unbounded | 5 of 5 proved | `make formal` |
-| Line / branch coverage of the RTL over the top-level tests | COVERAGE | `make coverage` |
-| Mutants killed, tpz_ctl, tpz_fetch, tpz_rdo, tpz_tree, tpz_out | MUTANTS | `make mutants` |
+| Line / branch coverage of the RTL over the top-level tests | 96.7% / 98.3% | `make coverage` |
+| Test plan cover points hit | 33 of 35, 2 excluded with reasons | `make coverage` |
+| Mutants of tpz_ctl, tpz_fetch, tpz_rdo, tpz_tree and tpz_out (22 rows) | 19 killed, 2 proved equivalent by eqy, 1 waived | `make mutants` |
+| Whole CI run (`.ci/run`), 8 cores | 18 minutes | |
 
 The requirements' targets are not measured yet in the form they are stated:
 target 1 needs a 2160p picture with the full search, target 2 the
@@ -135,18 +143,27 @@ Known weaknesses:
 - tpz_rdo returns a CTU's source slot after the last quadrant inside the
   picture is read, or at the next CTU start when a quadrant is never used, so
   the last CTU of a run holds its slot until the next CTU starts.
+- The synthesis view of every tiled RAM holds its last read word in flops,
+  about 7,700 in all, because a macro's output is not defined after a cycle
+  without a read.
 - tpz_out holds one CTU of the final store at a time, so a long stall on one
   stream holds up the other after about one CTU.
 - In the bottom CTU row tpz_fetch writes the padding rows itself and holds
   `rready` low meanwhile, up to about 100 cycles per CTU.
 - `prdata` and `pslverr` come combinationally from `paddr` through a read
   multiplexer of about 210 words.
-- Three proved properties have no simulation assertion: the exact PUSH
-  refusal rule and the FIFO order in tpz_ctl and tpz_out. The picture-done tag
-  FIFO of tpz_out is checked in simulation only.
-- Toggle coverage and the test plan's cover points are not measured.
+- The picture-done tag FIFO of tpz_out is checked in simulation only, not
+  proved.
+- Toggle coverage is not measured. Two cover points, a stalled result on each
+  RDO lane, are not reached at the top level, because in this build the two
+  lanes never offer results in the same cycle, and are excluded with that
+  reason (the tpz_rdo testbench stalls results).
 - The mutants of tpz_pre and tpz_rmd are drawn but not run, because neither
-  unit has its own testbench yet.
+  unit has its own testbench yet. Mutant 26 survives and is waived: it only
+  sets availability bits that tpz_ref_subst ignores, and eqy could not
+  partition its module within 15 minutes.
+- CI takes about 18 minutes on 8 cores, most of it in the mutant builds. On a
+  2-core machine it will take over an hour, more than the half hour aimed at.
 - The model's encoder and decode path share their prediction, transform and
   quantization code, so the decode-path check shows that the syntax is
   complete, while those functions rest on the model's hand-worked self-tests.

@@ -177,16 +177,15 @@ while that picture is unfinished, so each must be refused. The harness checks
 ``pslverr``, ``PUSH_ERROR`` and ``IRQ_STATUS`` against the interface
 specification, and the checker checks every reason exactly.
 
-Four cover points are excluded, each with its reason in the exclusion file:
+Two cover points are excluded, each with its reason in the exclusion file:
+the result stalls of both lanes. The lanes never offer a result in the same
+cycle in this build, so tpz_tree takes every result at once. The tpz_rdo
+testbench stalls results with random back-pressure.
 
-* The result stalls of both lanes. The lanes never offer a result in the same
-  cycle in this build, so tpz_tree takes every result at once. The tpz_rdo
-  testbench stalls results with random back-pressure.
-* Ten live entries, and every entry reused. Entry 9 is allocated only when the
-  ring is full. Under heavy stream back-pressure with one-CTU pictures the
-  pipeline holds at least seven pictures in flight, not six, so a full ring
-  can have three or fewer queued. The harness pushes whenever fewer than four
-  are queued and fails there, so no test in the list fills the ring.
+The ``ring_full_one_ctu`` test pushes 22 one-CTU pictures under 90% stream
+stalls. It fills the ring with six pictures in flight and four queued, and
+reaches every entry. Before tpz_ctl limited the pictures in flight to six,
+this load held seven in flight and a PUSH with only three queued was refused.
 
 Mutants
 -------

@@ -101,7 +101,7 @@ build (16x16 CUs and DC prediction).
 | tpz_rdo unit tests | 19 passed, 0 failed | `make test-rdo` |
 | Cycles per CTU, 1280x720 P010 10-bit, push to last beat | 1,716 | `make test-top` (gradients_720p_p010_bd10_qp27) |
 | Cycles per CTU, 352x288 P010 10-bit noise | 1,774 | `make test-top` (noise_p010_bd10_qp22) |
-| Fetch period per CTU at 200-cycle latency, P010 / 8-bit planar | 1,286 / 1,603 (plan budget 1,296 / 1,664) | `make test-fetch` (budget_p010, budget_planar8) |
+| Fetch period per CTU at 200-cycle latency, P010 / 8-bit planar | 1,286 / 1,603 (budget 1,296 / 1,664) | `make test-fetch` (budget_p010, budget_planar8) |
 | RDO lane latency, 16x16 luma / 8x8 chroma | 90 / 78 cycles | `make test-rdo` (throughput_luma) |
 | RDO lane issue interval, 16x16 / 8x8 | 16 / 4 cycles | `make test-rdo` |
 | Formal proofs, unbounded | 5 of 5 proved | `make formal` |

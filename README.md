@@ -82,10 +82,9 @@ make lint test elab
 ```
 
 `.ci/run` installs ffmpeg, runs that command and then `make coverage formal
-mutants`. `make test` builds the C++
-model and its self-tests, the unit testbenches of tpz_fetch and tpz_rdo and
-the top-level harness, generates the test pictures with ffmpeg and runs the
-test lists. Each test program ends with a line `N passed, N failed`.
+mutants`. `make test` builds the C++ model and its self-tests, the unit
+testbenches of tpz_fetch, tpz_rdo and the RAM wrappers and the top-level
+harness, generates the test pictures with ffmpeg and runs the test lists. Each test program ends with a line `N passed, N failed`.
 
 ## Measured results
 
@@ -110,10 +109,12 @@ build (16x16 CUs and DC prediction).
 | Mutants of tpz_ctl, tpz_fetch, tpz_rdo, tpz_tree and tpz_out (22 rows) | 19 killed, 2 proved equivalent by eqy, 1 waived | `make mutants` |
 | Whole CI run (`.ci/run`), 8 cores | 18 minutes | |
 
-The requirements' targets are not measured yet in the form they are stated:
-target 1 needs a 2160p picture with the full search, target 2 the
-reconfiguration rules, target 3 the exhaustive search in the model and target 4
-abort. Synthesis and layout (`make synth`, `make pnr`) have not been run.
+The block's own targets are not measured yet: the 3,000-cycle CTU budget at
+2160p needs the full search, the 300-cycle lane idle at picture boundaries the
+reconfiguration rules, the 4% J margin against exhaustive search the
+exhaustive mode of the model, and the 4,000-cycle abort the abort path.
+Synthesis and layout have not been run, and there are no synth or pnr targets
+yet.
 
 ## Known issues
 
@@ -139,7 +140,8 @@ Known weaknesses:
 - Timing at 2,600 ps has not been checked. The design has not been
   synthesized as a whole.
 - The RDO lanes keep their transposers in flops (about 49,000) and each lane
-  has its own copy of the original cache, twice the storage in the plan.
+  has its own copy of the original cache, twice the storage of one shared
+  cache.
 - tpz_rdo returns a CTU's source slot after the last quadrant inside the
   picture is read, or at the next CTU start when a quadrant is never used, so
   the last CTU of a run holds its slot until the next CTU starts.

@@ -6,10 +6,12 @@ written from it alone produces the same syntax and reconstruction bit for bit.
 Terms follow the HEVC specification (ITU-T H.265), which is cited by clause.
 Where a rule is the standard's, only the clause is named.
 
-The current build codes every CU as a 16x16 CU with one 16x16 luma transform
-block, DC prediction for luma and the derived (DM) chroma mode, so chroma is DC
-as well. The rules below are written for the general case where it costs no
-extra words, and the section on the current search states what is restricted.
+The search has two stages. The rough search scores candidate luma modes of
+every PU on original samples and keeps the best few. The encoder then codes
+those candidates with real transforms and reconstruction, chooses between them
+and between the CU, PU and transform splits by rate-distortion cost, and emits
+the winner. The preprocessing result and the fast decisions are not used yet,
+so the search covers the whole depth range that the picture's limits allow.
 
 Samples
 -------
@@ -107,9 +109,8 @@ other unavailable sample copies its predecessor in the scan.
 Smoothing follows clause 8.4.4.2.3 for luma only. It is off for DC and for
 4x4 blocks. Otherwise ``minDistVerHor = min(|mode - 26|, |mode - 10|)`` is
 compared with 7, 1 and 0 for 8x8, 16x16 and 32x32 blocks and the [1 2 1]
-filter applies when it is larger. For a 32x32 block with the picture's strong
-smoothing bit set (a per-picture setting of the full search, off in the
-current build), the bilinear filter replaces it when
+filter applies when it is larger. For a 32x32 block with the picture's
+``STRONG_SMOOTH`` setting, the bilinear filter replaces it when
 ``|p(-1,-1) + p(2N-1,-1) - 2 * p(N-1,-1)| < (1 << (BD - 5))`` and the same
 holds for the left column.
 
@@ -146,8 +147,9 @@ PU that was not rough-searched counts as DC.
 
 Candidates of a PU are kept sorted by ``Jrmd``, lower first, and among equal
 costs the lower mode number first. The candidate store entry of a PU holds the
-first ``count`` modes. In the current build every 16x16 PU inside the picture
-has one candidate, DC, and every other PU has none.
+first ``count`` modes, with ``count = min(RDO_COUNT[d], list length)``, and the
+first two are kept as the PU's best and second-best rough modes. Which PUs are
+searched and which modes their lists hold is given under Search.
 
 Transform and quantization
 --------------------------
@@ -260,14 +262,165 @@ A split flag is coded for a CU of size ``S`` at ``(x, y)`` when ``S > 8`` and
 the CU lies wholly inside the picture. A CU that crosses the right or bottom
 edge is split without a flag, and a CU wholly outside is not coded.
 
-Current search
-~~~~~~~~~~~~~~
+Search
+------
 
-In the current build the CTU is split down to 16x16 CUs, so the split flags are
-1 at 64x64 and 32x32 where coded, and 0 at 16x16. Every coded CU is 2Nx2N with
-luma mode DC and chroma index 4. Its transform tree is one 16x16 luma block
-(``split_transform_flag`` coded as 0) and one 8x8 block of each chroma
-component. Width and height must therefore be multiples of 16.
+Every picture carries its search settings in its configuration. Depths are
+PU depths: depth ``d`` from 0 to 3 is a 2Nx2N CU of size ``64 >> d``, and depth
+4 is the NxN partition of an 8x8 CU into four 4x4 PUs.
+
+==================  =========================================================
+Setting             Meaning
+==================  =========================================================
+``DEPTH_MIN``       shallowest depth searched, 0 to 4
+``DEPTH_MAX``       deepest depth searched, ``DEPTH_MIN`` to 4
+``TU_SPLIT``        the transform split of the first-ranked candidate is tried
+``STRONG_SMOOTH``   strong smoothing of 32x32 luma references
+``RMD_CAP[d]``      rough list length at depth ``d``, 1 to 10
+``RDO_COUNT[d]``    candidates kept for the encoder at depth ``d``, 1 to 2 at
+                    depths 0 and 4 and 1 to 3 otherwise
+``GUARD_SPLIT``     nominal count past which no transform split is tried
+``GUARD_FALLBACK``  nominal count past which every new CU takes the fallback
+==================  =========================================================
+
+Which CUs are coded
+~~~~~~~~~~~~~~~~~~~
+
+A CU at depth ``d`` is *reached* when ``d = 0`` or its parent is reached and
+*explores its split*. A reached CU that lies wholly outside the picture is not
+coded. A reached CU that crosses the right or bottom picture edge always
+explores its split and has no unsplit hypothesis. A reached CU inside the
+picture:
+
+* explores its split when ``d < 3`` and ``d < DEPTH_MIN`` (the split flag is
+  coded as 1), or when ``d < 3`` and ``d < DEPTH_MAX`` (the split competes with
+  the unsplit hypothesis);
+* has a 2Nx2N hypothesis when ``d >= DEPTH_MIN`` and ``d <= 3``;
+* at ``d = 3`` also has an NxN hypothesis when ``DEPTH_MAX = 4``.
+
+An inside CU deeper than ``DEPTH_MAX`` is reached only through splits forced by
+the picture edge. It has its 2Nx2N hypothesis and explores no split. Because
+width and height are multiples of 8, every 8x8 CU lies inside or outside.
+
+Rough search
+~~~~~~~~~~~~
+
+tpz_rmd searches the 2Nx2N PU of every reached inside CU with a 2Nx2N
+hypothesis, and the four 4x4 PUs of every reached inside 8x8 CU with an NxN
+hypothesis, all independent of the encoder's guard. A PU's parent is the PU of
+the next shallower depth that contains it. Lists hold distinct modes and are
+built in the order below until they hold ``RMD_CAP[d]`` modes.
+
+* Seed list, for a PU whose parent was not searched: planar, DC, then 10, 26,
+  2, 18, 34, 6, 14, 22 and 30. Planar and DC stand in for the two seed modes of
+  preprocessing.
+* Other PUs: the parent's best and second-best rough modes (``p0`` and
+  ``p1``), planar, DC, ``p0 - 1``, ``p0 + 1``, ``p1 - 1``, ``p1 + 1``,
+  ``p0 - 2``, ``p0 + 2``, ``p1 - 2``, ``p1 + 2``, then the best rough modes of
+  the left, above, above-left, above-right and below-left PUs, and then the
+  seed list. Angular modes wrap on the ring 2 to 34, so ``m + k`` stands for
+  ``2 + (m - 2 + k) mod 33``, and planar and DC have no neighbours. A parent
+  with one candidate has no ``p1``.
+
+The neighbouring PUs of a list are the PUs of the same depth whose top-left
+sample is ``(x - 1, y)``, ``(x, y - 1)``, ``(x - 1, y - 1)``, ``(x + S, y - 1)``
+and ``(x - 1, y + S)`` for a PU of size ``S`` at ``(x, y)``, counted only when
+they lie in the current CTU, were searched, and come earlier in z-scan order.
+
+For 64x64 and 32x32 PUs the SATD sums only the 8x8 blocks whose column and row
+indices within the PU have an even sum.
+
+Encoder decisions
+~~~~~~~~~~~~~~~~~
+
+Every comparison is of ``J = D + ((lambda_rdo * R) >> 12)`` computed on the
+summed distortion ``D`` and rate ``R`` of each side, and on a tie the first
+option named wins. The rates are those of the Rate section: a split flag is
+charged to the CU it belongs to, as ``SPLIT_CU0`` to the unsplit hypothesis and
+``SPLIT_CU1`` to the split, and only where it is coded.
+
+A CU is decided in this order.
+
+1. **Luma of a 2Nx2N hypothesis.** The candidates from the candidate store are
+   coded in rank order. A candidate is coded as a transform tree of blocks of
+   size ``L = min(S, 32)``, four of them in z-scan order for a 64x64 CU. Its
+   luma rate is the levels and coded block flags of its blocks, the coded
+   transform split flags, ``PART_2NX2N`` at 8x8, and its mode cost with the true
+   MPMs of the CU. The candidate of lowest ``J`` wins, the earlier on a tie.
+2. **Transform split.** The first-ranked candidate also tries one level of
+   split below each of its blocks of size ``L`` when ``TU_SPLIT`` is set,
+   ``L >= 8``, the CU is not an 8x8 CU with an NxN hypothesis, and the guard
+   allows it. Each block of size ``L`` keeps its unsplit form unless its four
+   sub-blocks, each predicted from the reconstruction before it, have a lower
+   ``J`` including their split flags. The next block of size ``L`` is predicted
+   from the chosen form. The RQT goes no deeper, so sub-blocks code their own
+   split flag as 0 where it is coded.
+3. **Chroma of the hypothesis.** With the winning luma mode and transform tree,
+   the five chroma candidates are coded in index order. The chroma transform
+   blocks are half the size of the luma blocks, except that four 4x4 luma
+   blocks of an 8x8 node share one 4x4 chroma block per component, coded after
+   the fourth. A candidate costs the ``D`` and ``R`` of its Cb and Cr blocks plus
+   ``CHROMA_DM`` or ``CHROMA_OTHER``. The lowest ``J`` wins, the lower index on
+   a tie. The hypothesis is then its luma and chroma together.
+4. **NxN hypothesis.** Each 4x4 PU in z-scan order codes its candidates as one
+   4x4 luma block each, with its mode cost under the true MPMs, so a later PU
+   sees the modes and reconstruction chosen for the earlier ones. The lowest
+   ``J`` wins per PU. Chroma follows as in step 3 with one 4x4 block per
+   component, the derived mode taken from PU 0. ``PART_NXN`` is charged once.
+   At 8x8 the 2Nx2N hypothesis wins a tie with NxN.
+5. **Split.** The four children are decided in z-scan order, each by these
+   same steps. The unsplit hypothesis wins a tie with the split.
+
+The true MPMs follow the MPM section with the modes decided so far: outside the
+CU those are final, and inside it they are the hypothesis's own.
+
+Nominal count and cycle guard
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The encoder keeps a nominal count ``N`` of elapsed cycles per CTU. It starts
+at 0 and grows by a fixed cost at each step of the walk, in this order: on
+entering a CU, the guard is read, then the cost of its unsplit hypotheses is
+added, then its children are walked, then the split decision is added. The
+costs use the chain cost ``c`` of one dependent block, which is the lane
+latency of the architecture plus the issue of the next job.
+
+===============================  ======================================
+Block (log2 size)                ``c``
+===============================  ======================================
+4x4 (2)                          9
+8x8 (3)                          30
+16x16 (4)                        66
+32x32 (5)                        212
+===============================  ======================================
+
+With ``B = 4`` for a 64x64 CU and 1 otherwise, ``n`` luma candidates, ``T`` 1
+when the transform split is tried and 0 otherwise, and ``H = 4`` for each
+decision:
+
+=====================  ==========================================================
+Step                   Cost added
+=====================  ==========================================================
+2Nx2N luma             ``B * (c(L) + 4 * T * c(L - 1)) + (n = 3 ? c(L) : 0) + H``
+2Nx2N chroma           ``5 * B * (T and L >= 16 ? 4 * c(L - 2) : c(max(L - 1, 2))) + H``
+NxN luma               ``4 * (c(2) + H)``
+NxN chroma             ``5 * c(2) + H``
+split decision         ``H``, where both the split and an unsplit hypothesis exist
+=====================  ==========================================================
+
+``L`` in the table is the log2 of the luma block size, and ``n`` is the count
+of the candidate store entry. A fallback CU adds the same costs with ``n = 1``
+and ``T = 0``, but its chroma, which codes only the derived mode, costs
+``B * c(max(L - 1, 2)) + H`` for 2Nx2N and ``c(2) + H`` for NxN.
+
+The guard is read on entering each CU. When ``N >= GUARD_SPLIT``, the CU tries
+no transform split. When ``N >= GUARD_FALLBACK``, the CU takes the fallback: if
+it has a hypothesis it codes that one alone (2Nx2N where it has one, else NxN)
+with only its first candidate for luma and each PU, no transform split and
+chroma index 4 only, and explores no split. A CU without a hypothesis (forced
+by ``DEPTH_MIN`` or the picture edge) still splits and its children take the
+fallback in turn. The statistics beat of the syntax packet carries the count at the end of the
+CTU and flags which guard levels were met on entering any CU, so the model and
+the block must agree on them exactly.
 
 Syntax stream
 -------------
@@ -372,6 +525,21 @@ Bits    Field
 beat, level ``k`` of the beat in bits ``16k + 15 .. 16k`` as a two's-complement
 16-bit value. The entropy coder applies its own scan.
 
+Statistics (type 5)
+~~~~~~~~~~~~~~~~~~~
+
+======  ====================================================
+Bits    Field
+======  ====================================================
+63:60   5
+59:44   nominal count ``N`` at the end of the CTU, saturated at 65,535
+43      the transform-split guard was reached
+42      the fallback guard was reached
+41:0    0
+======  ====================================================
+
+The statistics beat comes just before the trailer. A decoder skips it.
+
 Trailer (type F)
 ~~~~~~~~~~~~~~~~
 
@@ -419,49 +587,3 @@ The abort cancels the named picture and every later one on both streams.
 Pictures released before the abort are complete and valid, even when one
 stream had finished a picture and the other had not. When no picture was in
 flight the valid bit is clear. The current build does not abort yet.
-
-Rules of the full search
-------------------------
-
-The rules below are part of the specification for the full search, which the
-current build does not run yet. They are settled here because they change
-what the model computes.
-
-Rough candidate list
-~~~~~~~~~~~~~~~~~~~~
-
-At the shallowest depth of a region's range the list is the two seed modes,
-planar, DC, and then 10, 26, 2, 18, 34, 6, 14, 22 and 30 in that order,
-skipping repeats, until it holds the cap for the PU size. At deeper depths it
-is the parent's best and second-best rough modes, planar, DC, the modes one
-away from each parent mode, the modes two away, and then the best rough modes
-of the left, above, above-left, above-right and below-left PUs, skipping
-repeats, until it holds the cap. Mode ``m - 1`` of mode 2 is 34 and mode
-``m + 1`` of mode 34 is 2, and planar and DC have no neighbours. The list is
-filled up to the cap, never only up to the RDO count, so a smooth PU inside an
-angular quadrant still scores planar and DC.
-
-Half SATD for large PUs
-~~~~~~~~~~~~~~~~~~~~~~~
-
-For 64x64 and 32x32 PUs the rough SATD sums only the 8x8 blocks whose column
-and row indices in the PU have an even sum, half of the blocks, so the rough
-search of two large depths fits its share of the CTU period.
-
-Early RDO skip
-~~~~~~~~~~~~~~
-
-With ``n`` kept rough costs ``R``, the spread test compares the normalized
-standard deviation with ``alpha`` as
-``n * sum(R^2) - sum(R)^2 > alpha^2 * sum(R)^2``, with ``alpha^2`` a register
-in 16 fraction bits. When it holds, every candidate with ``n * R > sum(R)`` is
-dropped. The best candidate always survives.
-
-Transform split of 8x8 CUs
-~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-Where the NxN partition of an 8x8 CU is tried, its 2Nx2N candidates are
-evaluated with one 8x8 transform block only, because the NxN chain already
-covers the 4x4 transform blocks at nearly the same cost. Where NxN is not
-tried, the RQT split of the first-ranked candidate starts with the unsplit
-candidates at the start of the CU.

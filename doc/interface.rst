@@ -107,10 +107,22 @@ Offset   Name          Access  Reset       Fields
 0x064    BASE_CR_HI    RW      0           bits 39:32 in 7:0
 0x068    STRIDE        RW      0           bits 15:0 luma stride, bits 31:16
                                            chroma stride, in bytes
+0x06C    PIC_SEARCH    RW      0x00000140  bits 2:0 ``DEPTH_MIN``, bits 6:4
+                                           ``DEPTH_MAX``, bit 8 ``TU_SPLIT``,
+                                           bit 9 ``STRONG_SMOOTH``
+0x070    PIC_RMD_CAP   RW      0x000AAAAA  bits ``4d + 3 .. 4d`` ``RMD_CAP[d]``
+                                           for depth ``d`` in 0 to 4
+0x074    PIC_RDO_COUNT RW      0x000002FE  bits ``2d + 1 .. 2d``
+                                           ``RDO_COUNT[d]``
+0x078    PIC_GUARD     RW      0x0A8C0960  bits 15:0 ``GUARD_SPLIT``, bits
+                                           31:16 ``GUARD_FALLBACK``
 =======  ============  ======  ==========  ======================================
 
-Bits not listed read as zero and ignore writes. Registers 0x040 to 0x068 form
-the shadow set. They are copied into the configuration ring by PUSH and can be
+Bits not listed read as zero and ignore writes. Registers 0x040 to 0x078 form
+the shadow set. The search settings are defined in the algorithm
+specification (Search). Their reset values search every depth with the
+largest lists and RDO counts, try transform splits, and place the guard levels
+at 2,400 and 2,700 nominal cycles. They are copied into the configuration ring by PUSH and can be
 rewritten at once for the next picture.
 
 Rate tables
@@ -174,7 +186,10 @@ Reason  Refused when
 1       four pictures are already queued, or all ten ring entries are live
 2       the picture ID equals that of a queued or in-flight picture
 3       width or height outside 64 to 4096 and 64 to 2160, not a multiple of
-        16, QP above 51 or a chroma offset outside -12 to 12
+        8, QP above 51, a chroma offset outside -12 to 12, ``DEPTH_MIN`` above
+        ``DEPTH_MAX``, ``DEPTH_MAX`` above 4, an ``RMD_CAP`` outside 1 to 10,
+        or an ``RDO_COUNT`` of 0 or above 2 at depths 0 and 4 or above 3
+        elsewhere
 4       a base or stride not a multiple of 64 bytes, or a stride shorter than a
         row (P010: ``2 * W`` for both planes, planar: ``W`` and ``W / 2``); all
         three bases are checked, ``BASE_CR`` also for P010

@@ -9,6 +9,7 @@ rtl/if/tpz_ds_rd_if.sv
 rtl/if/tpz_slot_if.sv
 rtl/if/tpz_cand_rd_if.sv
 rtl/if/tpz_job_if.sv
+rtl/if/tpz_commit_if.sv
 rtl/if/tpz_result_if.sv
 rtl/if/tpz_fs_wr_if.sv
 rtl/if/tpz_fs_rd_if.sv

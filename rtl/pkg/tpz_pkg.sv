@@ -71,8 +71,18 @@ package tpz_pkg;
   localparam int unsigned MaxRdoCands = 3;
   localparam int unsigned MaxRmdCands = 10;
 
+  // Search settings: PU depths 0 to 4, depth 4 being NxN of an 8x8 CU
+  localparam int unsigned NumDepths = 5;
+  localparam int unsigned DepthW = 3;
+  localparam int unsigned MaxDepth = 4;
+  localparam int unsigned RmdCapW = 4;
+  localparam int unsigned RdoCountW = 2;
+  localparam int unsigned GuardW = 16;
+  localparam int unsigned NominalW = 16;
+
   // Reference samples of a block up to 32x32: 2N left, corner, 2N above
   localparam int unsigned MaxRefs = 129;
+  localparam int unsigned JobIdW = 8;
   localparam int unsigned RefUnits = 33;
 
   // Rate tables: Q4 bit costs, lambdas in Q8
@@ -145,6 +155,14 @@ package tpz_pkg;
     logic [39:0] base_cr;
     logic [15:0] stride_y;
     logic [15:0] stride_c;
+    logic [DepthW-1:0] depth_min;
+    logic [DepthW-1:0] depth_max;
+    logic tu_split;
+    logic strong_smooth;
+    logic [NumDepths-1:0][RmdCapW-1:0] rmd_cap;
+    logic [NumDepths-1:0][RdoCountW-1:0] rdo_count;
+    logic [GuardW-1:0] guard_split;
+    logic [GuardW-1:0] guard_fallback;
   } cfg_t;
 
   // One bank of rate tables
@@ -180,9 +198,11 @@ package tpz_pkg;
     logic [MaxRdoCands-1:0][ModeW-1:0] mode;
   } cand_t;
 
-  // Lane job
+  // Lane job: one transform block of one component with one mode. The lane
+  // writes its reconstruction and levels into scratch buffer buf at the
+  // block's final store addresses; chain jobs go ahead of background blocks.
   typedef struct packed {
-    logic [7:0] id;
+    logic [JobIdW-1:0] id;
     tag_t tag;
     comp_e comp;
     logic [3:0] x4;
@@ -190,14 +210,24 @@ package tpz_pkg;
     logic [2:0] log2_size;
     mode_t mode;
     qp_t qp;
-    logic fs_half;
-    logic write_fs;
+    logic chain;
+    logic buf;
     logic [MaxRefs-1:0][SampleW-1:0] refs;
   } job_t;
 
+  // Copy of one square region of a lane's scratch buffer into the final store
+  typedef struct packed {
+    logic buf;
+    comp_e comp;
+    logic [3:0] x4;
+    logic [3:0] y4;
+    logic [2:0] log2_size;
+    logic fs_half;
+  } commit_t;
+
   // Lane result
   typedef struct packed {
-    logic [7:0] id;
+    logic [JobIdW-1:0] id;
     logic [SseW-1:0] sse;
     logic [RateW-1:0] rate;
     logic cbf;
@@ -241,6 +271,9 @@ package tpz_pkg;
     logic [DlAddrW-1:0] dl_count;
     logic [CtuDistW-1:0] distortion;
     logic [RateW-1:0] rate;
+    logic [NominalW-1:0] nominal;
+    logic guard_split_hit;
+    logic guard_fallback_hit;
   } ctu_done_t;
 
   // Stream record types, bits 63:60 of a typed beat
@@ -248,6 +281,7 @@ package tpz_pkg;
   localparam logic [3:0] RecCu = 4'h2;
   localparam logic [3:0] RecTt = 4'h3;
   localparam logic [3:0] RecRes = 4'h4;
+  localparam logic [3:0] RecStats = 4'h5;
   localparam logic [3:0] RecEnd = 4'hF;
   localparam logic [3:0] RecAbort = 4'hA;
 

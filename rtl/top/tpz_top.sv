@@ -66,6 +66,8 @@ module tpz_top
   tpz_job_if job1 ();
   tpz_result_if result0 ();
   tpz_result_if result1 ();
+  tpz_commit_if commit0 ();
+  tpz_commit_if commit1 ();
   tpz_fs_wr_if fs_wr0 ();
   tpz_fs_wr_if fs_wr1 ();
   tpz_fs_rd_if fs_rd ();
@@ -145,6 +147,8 @@ module tpz_top
       .job1   (job1.source),
       .result0(result0.sink),
       .result1(result1.sink),
+      .commit0(commit0.source),
+      .commit1(commit1.source),
       .fs_wr0 (fs_wr0.store),
       .fs_wr1 (fs_wr1.store),
       .fs_rd  (fs_rd.store),
@@ -162,6 +166,8 @@ module tpz_top
       .job1     (job1.sink),
       .result0  (result0.source),
       .result1  (result1.source),
+      .commit0  (commit0.sink),
+      .commit1  (commit1.sink),
       .fs_wr0   (fs_wr0.lane),
       .fs_wr1   (fs_wr1.lane)
   );

@@ -119,11 +119,13 @@ Offset   Name          Access  Reset       Fields
 =======  ============  ======  ==========  ======================================
 
 Bits not listed read as zero and ignore writes. Registers 0x040 to 0x078 form
-the shadow set. The search settings are defined in the algorithm
-specification (Search). Their reset values search every depth with the
-largest lists and RDO counts, try transform splits, and place the guard levels
-at 2,400 and 2,700 nominal cycles. They are copied into the configuration ring by PUSH and can be
-rewritten at once for the next picture.
+the shadow set, which PUSH copies into the configuration ring, so firmware can
+rewrite it at once for the next picture. The search settings in
+``PIC_SEARCH`` to ``PIC_GUARD`` are defined in the algorithm specification
+(Search). Their reset values search every depth with the largest lists and
+RDO counts, try transform splits, and place the guard levels at 2,400 and
+2,700 nominal cycles. The other shadow registers reset to zero, so a PUSH
+straight after reset is refused for its picture size.
 
 Rate tables
 ~~~~~~~~~~~

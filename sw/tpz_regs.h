@@ -22,6 +22,10 @@
 #define TPZ_BASE_CR_LO        0x060u
 #define TPZ_BASE_CR_HI        0x064u
 #define TPZ_STRIDE            0x068u
+#define TPZ_PIC_SEARCH        0x06Cu
+#define TPZ_PIC_RMD_CAP       0x070u
+#define TPZ_PIC_RDO_COUNT     0x074u
+#define TPZ_PIC_GUARD         0x078u
 
 /* Fixed values */
 #define TPZ_ID_VALUE          0x54505A31u
@@ -98,14 +102,47 @@
 #define TPZ_STRIDE_CHROMA_SHIFT  16
 #define TPZ_STRIDE_CHROMA_MASK   0xFFFF0000u
 
+/* PIC_SEARCH, depths 0 to 4 where 4 is the NxN partition of an 8x8 CU */
+#define TPZ_PIC_SEARCH_DEPTH_MIN_SHIFT      0
+#define TPZ_PIC_SEARCH_DEPTH_MIN_MASK       0x00000007u
+#define TPZ_PIC_SEARCH_DEPTH_MAX_SHIFT      4
+#define TPZ_PIC_SEARCH_DEPTH_MAX_MASK       0x00000070u
+#define TPZ_PIC_SEARCH_TU_SPLIT_SHIFT       8
+#define TPZ_PIC_SEARCH_TU_SPLIT_MASK        0x00000100u
+#define TPZ_PIC_SEARCH_STRONG_SMOOTH_SHIFT  9
+#define TPZ_PIC_SEARCH_STRONG_SMOOTH_MASK   0x00000200u
+
+/* PIC_RMD_CAP and PIC_RDO_COUNT, one field per depth d */
+#define TPZ_NUM_DEPTHS                5u
+#define TPZ_RMD_CAP_SHIFT(d)          (4u * (unsigned)(d))
+#define TPZ_RMD_CAP_MASK(d)           (0xFu << TPZ_RMD_CAP_SHIFT(d))
+#define TPZ_RDO_COUNT_SHIFT(d)        (2u * (unsigned)(d))
+#define TPZ_RDO_COUNT_MASK(d)         (0x3u << TPZ_RDO_COUNT_SHIFT(d))
+
+/* PIC_GUARD, nominal cycles of the CTU */
+#define TPZ_PIC_GUARD_SPLIT_SHIFT     0
+#define TPZ_PIC_GUARD_SPLIT_MASK      0x0000FFFFu
+#define TPZ_PIC_GUARD_FALLBACK_SHIFT  16
+#define TPZ_PIC_GUARD_FALLBACK_MASK   0xFFFF0000u
+
+/* Reset values of the search registers */
+#define TPZ_PIC_SEARCH_RESET     0x00000140u
+#define TPZ_PIC_RMD_CAP_RESET    0x000AAAAAu
+#define TPZ_PIC_RDO_COUNT_RESET  0x000002FEu
+#define TPZ_PIC_GUARD_RESET      0x0A8C0960u
+
 /* Picture limits checked by PUSH */
 #define TPZ_MIN_WIDTH          64u
 #define TPZ_MAX_WIDTH          4096u
 #define TPZ_MIN_HEIGHT         64u
 #define TPZ_MAX_HEIGHT         2160u
-#define TPZ_SIZE_ALIGN         16u
+#define TPZ_SIZE_ALIGN         8u
 #define TPZ_MAX_QP             51u
 #define TPZ_MAX_CHROMA_OFFSET  12
+#define TPZ_MAX_DEPTH          4u
+#define TPZ_MIN_RMD_CAP        1u
+#define TPZ_MAX_RMD_CAP        10u
+#define TPZ_MAX_RDO_COUNT(d)   (((d) == 0u || (d) == 4u) ? 2u : 3u)
 #define TPZ_ADDR_ALIGN         64u
 #define TPZ_RING_DEPTH         10u
 #define TPZ_QUEUE_DEPTH        4u

@@ -84,6 +84,10 @@ module tpz_ctl_formal
   logic [AlignW-1:0] base_cr_low;
   logic [15:0] stride_y;
   logic [15:0] stride_c;
+  logic [2:0] depth_min;
+  logic [2:0] depth_max;
+  logic [4:0][3:0] rmd_cap;
+  logic [4:0][1:0] rdo_count;
 
   // Reference queue and ring
   logic [RingDepth-1:0] queued;
@@ -100,6 +104,7 @@ module tpz_ctl_formal
   tag_t lowest_free;
   logic id_taken;
   logic geometry_bad;
+  logic search_bad;
   logic layout_bad;
   logic [16:0] luma_bytes;
   logic [16:0] chroma_bytes;
@@ -146,6 +151,9 @@ module tpz_ctl_formal
       12'h058: old_word = 32'(base_cb_low);
       12'h060: old_word = 32'(base_cr_low);
       12'h068: old_word = {stride_c, stride_y};
+      12'h06C: old_word = {25'd0, depth_max, 1'b0, depth_min};
+      12'h070: old_word = {12'd0, rmd_cap};
+      12'h074: old_word = {22'd0, rdo_count};
       default: old_word = '0;
     endcase
   end
@@ -167,6 +175,10 @@ module tpz_ctl_formal
       base_cr_low <= '0;
       stride_y <= '0;
       stride_c <= '0;
+      depth_min <= 3'd0;
+      depth_max <= 3'd4;
+      rmd_cap <= 20'hAAAAA;
+      rdo_count <= 10'h2FE;
     end else if (access && pwrite) begin
       case (word)
         12'h040: pic_id <= new_word[PicIdW-1:0];
@@ -187,6 +199,12 @@ module tpz_ctl_formal
           stride_y <= new_word[15:0];
           stride_c <= new_word[31:16];
         end
+        12'h06C: begin
+          depth_min <= new_word[2:0];
+          depth_max <= new_word[6:4];
+        end
+        12'h070: rmd_cap <= new_word[19:0];
+        12'h074: rdo_count <= new_word[9:0];
         default: ;
       endcase
     end
@@ -208,10 +226,19 @@ module tpz_ctl_formal
     for (int unsigned e = 0; e < RingDepth; e++) if (live[e] && ids[e] == pic_id) id_taken = 1'b1;
   end
 
-  assign geometry_bad = width < 13'd64 || width > 13'd4096 || width[3:0] != '0
-      || height < 12'd64 || height > 12'd2160 || height[3:0] != '0 || qp > 6'd51
+  assign geometry_bad = width < 13'd64 || width > 13'd4096 || width[2:0] != '0
+      || height < 12'd64 || height > 12'd2160 || height[2:0] != '0 || qp > 6'd51
       || int'(cb_offset) < -MaxOffset || int'(cb_offset) > MaxOffset
-      || int'(cr_offset) < -MaxOffset || int'(cr_offset) > MaxOffset;
+      || int'(cr_offset) < -MaxOffset || int'(cr_offset) > MaxOffset || search_bad;
+
+  // Search settings, also refused as reason 3
+  always_comb begin
+    search_bad = depth_min > depth_max || depth_max > 3'd4;
+    for (int unsigned d = 0; d < 5; d++) begin
+      if (rmd_cap[d] == 4'd0 || rmd_cap[d] > 4'd10 || rdo_count[d] == 2'd0) search_bad = 1'b1;
+      if ((d == 0 || d == 4) && rdo_count[d] > 2'd2) search_bad = 1'b1;
+    end
+  end
 
   assign luma_bytes = format == FmtP010 ? 17'(width) * 17'd2 : 17'(width);
   assign chroma_bytes = format == FmtP010 ? 17'(width) * 17'd2 : 17'(width) / 17'd2;
@@ -297,6 +324,8 @@ module tpz_ctl_formal
       assert (dut.shadow.base_cb[AlignW-1:0] == base_cb_low);
       assert (dut.shadow.base_cr[AlignW-1:0] == base_cr_low);
       assert (dut.shadow.stride_y == stride_y && dut.shadow.stride_c == stride_c);
+      assert (dut.shadow.depth_min == depth_min && dut.shadow.depth_max == depth_max);
+      assert (dut.shadow.rmd_cap == rmd_cap && dut.shadow.rdo_count == rdo_count);
 
       // Commit only of the oldest queued picture, and only while fewer than six are in flight
       assert (pic.valid == (count != '0 && $countones(in_flight) < RingDepth - QueueDepth));

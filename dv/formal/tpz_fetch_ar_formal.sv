@@ -89,8 +89,8 @@ module tpz_fetch_ar_formal
     if (started && prior_pic_wait) assume (pic_valid && pic_tag == prior_pic_tag);
     if (pic_valid) begin
       assume (pic_tag < TagW'(RingDepth));
-      assume (picture.width >= 13'd64 && picture.width <= 13'd4096 && picture.width[3:0] == '0);
-      assume (picture.height >= 12'd64 && picture.height <= 12'd2160 && picture.height[3:0] == '0);
+      assume (picture.width >= 13'd64 && picture.width <= 13'd4096 && picture.width[2:0] == '0);
+      assume (picture.height >= 12'd64 && picture.height <= 12'd2160 && picture.height[2:0] == '0);
       assume (picture.base_y[5:0] == '0 && picture.base_cb[5:0] == '0);
       assume (picture.base_cr[5:0] == '0);
       assume (picture.stride_y[5:0] == '0 && picture.stride_c[5:0] == '0);

@@ -13,6 +13,7 @@ module tpz_out_syn_formal
     input logic                 finish,
     input logic [ DlAddrW-1:0]  dl_count,
     input logic [StreamW-1:0]   header,
+    input logic [StreamW-1:0]   stats,
     input logic [StreamW-1:0]   trailer,
     input logic [ TuserW-1:0]   user,
     input logic                 pic_end,
@@ -43,6 +44,7 @@ module tpz_out_syn_formal
       .finish      (finish),
       .dl_count    (dl_count),
       .header      (header),
+      .stats       (stats),
       .trailer     (trailer),
       .user        (user),
       .pic_end     (pic_end),
@@ -117,7 +119,7 @@ module tpz_out_syn_formal
       if (start) assert (list_count == '0 && !dut.u_prefetch.push);
       // Idle and done states of the sequencer
       assert (busy == (dut.state != 3'd0));
-      if (dut.state == 3'd0 || dut.state == 3'd6) begin
+      if (dut.state == 3'd0 || dut.state == 3'd7) begin
         assert (list_count == '0 && !dut.entry_valid_q);
       end
 
@@ -130,7 +132,7 @@ module tpz_out_syn_formal
         assert (32'(dut.entries_left) == 32'(dl_count) - 32'(dut.fetch_addr)
             + 32'(list_count) + 32'(dut.entry_valid_q));
       end
-      if (dut.state == 3'd5) begin
+      if (dut.state == 3'd5 || dut.state == 3'd6) begin
         assert (list_count == '0 && !dut.entry_valid_q && dut.fetch_addr == dl_count);
       end
       if (prior_stall) begin

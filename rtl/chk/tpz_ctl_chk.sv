@@ -209,6 +209,9 @@ module tpz_ctl_chk
   localparam logic [11:0] AddrBaseCbLo = 12'h058;
   localparam logic [11:0] AddrBaseCrLo = 12'h060;
   localparam logic [11:0] AddrStride = 12'h068;
+  localparam logic [11:0] AddrPicSearch = 12'h06C;
+  localparam logic [11:0] AddrPicRmdCap = 12'h070;
+  localparam logic [11:0] AddrPicRdoCount = 12'h074;
   localparam int unsigned AlignW = 6;
   localparam int signed MaxOffset = 12;
 
@@ -233,12 +236,17 @@ module tpz_ctl_chk
   logic [AlignW-1:0] model_base_cr;
   logic [15:0] model_stride_y;
   logic [15:0] model_stride_c;
+  logic [2:0] model_depth_min;
+  logic [2:0] model_depth_max;
+  logic [4:0][3:0] model_rmd_cap;
+  logic [4:0][1:0] model_rdo_count;
   logic [PicIdW-1:0] entry_id[RingDepth];
   logic [RingDepth-1:0] entry_used;
   logic [RingDepth-1:0] entry_reused;
 
   logic id_taken;
   logic geometry_bad;
+  logic search_bad;
   logic layout_bad;
   logic [16:0] luma_bytes;
   logic [16:0] chroma_bytes;
@@ -262,6 +270,9 @@ module tpz_ctl_chk
       AddrBaseCbLo: old_word = 32'(model_base_cb);
       AddrBaseCrLo: old_word = 32'(model_base_cr);
       AddrStride: old_word = {model_stride_c, model_stride_y};
+      AddrPicSearch: old_word = {25'd0, model_depth_max, 1'b0, model_depth_min};
+      AddrPicRmdCap: old_word = {12'd0, model_rmd_cap};
+      AddrPicRdoCount: old_word = {22'd0, model_rdo_count};
       default: old_word = '0;
     endcase
   end
@@ -286,6 +297,10 @@ module tpz_ctl_chk
       model_base_cr <= '0;
       model_stride_y <= '0;
       model_stride_c <= '0;
+      model_depth_min <= 3'd0;
+      model_depth_max <= 3'd4;
+      model_rmd_cap <= 20'hAAAAA;
+      model_rdo_count <= 10'h2FE;
     end else if (access && pwrite) begin
       case (word)
         AddrPicId: model_pic_id <= new_word[PicIdW-1:0];
@@ -306,6 +321,12 @@ module tpz_ctl_chk
           model_stride_y <= new_word[15:0];
           model_stride_c <= new_word[31:16];
         end
+        AddrPicSearch: begin
+          model_depth_min <= new_word[2:0];
+          model_depth_max <= new_word[6:4];
+        end
+        AddrPicRmdCap: model_rmd_cap <= new_word[19:0];
+        AddrPicRdoCount: model_rdo_count <= new_word[9:0];
         default: ;
       endcase
     end
@@ -330,11 +351,22 @@ module tpz_ctl_chk
   end
 
   assign geometry_bad = model_width < WidthW'(MinWidth) || model_width > WidthW'(MaxWidth)
-      || model_width[3:0] != '0 || model_height < HeightW'(MinHeight)
-      || model_height > HeightW'(MaxHeight) || model_height[3:0] != '0
+      || model_width[2:0] != '0 || model_height < HeightW'(MinHeight)
+      || model_height > HeightW'(MaxHeight) || model_height[2:0] != '0
       || model_qp > QpW'(MaxQp)
       || int'(model_cb_offset) < -MaxOffset || int'(model_cb_offset) > MaxOffset
-      || int'(model_cr_offset) < -MaxOffset || int'(model_cr_offset) > MaxOffset;
+      || int'(model_cr_offset) < -MaxOffset || int'(model_cr_offset) > MaxOffset
+      || search_bad;
+
+  // Search settings in range
+  always_comb begin
+    search_bad = model_depth_min > model_depth_max || model_depth_max > 3'd4;
+    for (int unsigned d = 0; d < 5; d++) begin
+      if (model_rmd_cap[d] == 4'd0 || model_rmd_cap[d] > 4'd10) search_bad = 1'b1;
+      if (model_rdo_count[d] == 2'd0) search_bad = 1'b1;
+      if ((d == 0 || d == 4) && model_rdo_count[d] == 2'd3) search_bad = 1'b1;
+    end
+  end
 
   assign luma_bytes = model_format == FmtP010 ? {3'd0, model_width, 1'b0} : {4'd0, model_width};
   assign chroma_bytes = model_format == FmtP010 ? {3'd0, model_width, 1'b0}

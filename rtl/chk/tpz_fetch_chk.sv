@@ -253,10 +253,10 @@ module tpz_fetch_chk
   cover property (@(posedge clk) disable iff (!rst_n) rvalid && !rready);
   c_right_edge_ctu :
   cover property (@(posedge clk) disable iff (!rst_n)
-      seg_push && seg_entry.layout.width_code != 2'd3);
+      seg_push && seg_entry.layout.width_code != FullCode);
   c_bottom_edge_ctu :
   cover property (@(posedge clk) disable iff (!rst_n)
-      seg_push && seg_entry.layout.height_code != 2'd3);
+      seg_push && seg_entry.layout.height_code != FullCode);
   c_one_ctu_wide :
   cover property (@(posedge clk) disable iff (!rst_n)
       seg_push && !seg_entry.layout.pair && seg_entry.ctu_x == '0);

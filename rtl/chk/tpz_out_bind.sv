@@ -11,6 +11,7 @@ bind tpz_out tpz_out_chk u_out_chk (
     .fs_level_en   (fs_rd.level_en),
     .fs_dl_en      (fs_rd.dl_en),
     .fs_dl_addr    (fs_rd.dl_addr),
+    .fs_dl_rdata   (fs_rd.dl_rdata),
     .pic_done_valid(pic_done.valid),
     .pic_done_tag  (pic_done.tag),
     .syn_tdata     (syn_tdata),

@@ -13,12 +13,16 @@ module tpz_out_chk
     input logic      ctu_ready,
     input ctu_done_t ctu_info,
 
-    input logic               fs_half,
-    input logic               fs_release,
-    input logic               fs_recon_en,
-    input logic               fs_level_en,
-    input logic               fs_dl_en,
-    input logic [DlAddrW-1:0] fs_dl_addr,
+    input logic                    fs_half,
+    input logic                    fs_release,
+    input logic                    fs_recon_en,
+    input logic                    fs_level_en,
+    input logic                    fs_dl_en,
+    input logic      [DlAddrW-1:0] fs_dl_addr,
+    // Only the fields of the shape checks are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input dl_entry_t               fs_dl_rdata,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     input logic pic_done_valid,
     input tag_t pic_done_tag,
@@ -82,6 +86,13 @@ module tpz_out_chk
   logic syn_record_ok;
   logic syn_trailer_here;
   logic syn_trailer_ok;
+  logic syn_typed;
+  logic syn_after_stats;
+  logic syn_stats_ok;
+
+  logic dl_valid_q;
+  logic dl_leaf;
+  logic dl_chroma_rule;
 
   logic rec_beat;
   logic rec_open;
@@ -125,10 +136,19 @@ module tpz_out_chk
   assign syn_type = syn_tdata[63:60];
   assign syn_same = syn_tdata == syn_tdata_q && {syn_tlast, syn_tuser} == {syn_tlast_q, syn_tuser_q};
   assign syn_header_ok = syn_type == RecHdr && syn_tdata[43:20] == header_fields(syn_desc);
-  assign syn_record_ok = syn_type inside {RecCu, RecTt, RecRes, RecEnd};
+  assign syn_record_ok = syn_type inside {RecCu, RecTt, RecRes, RecStats, RecEnd};
   assign syn_trailer_here = syn_open && syn_levels_left == 0 && syn_type == RecEnd;
   assign syn_trailer_ok = syn_tdata[59:24] == queue[syn_slot].info.distortion
       && syn_tdata[23:0] == queue[syn_slot].info.rate;
+  assign syn_typed = syn_open && syn_levels_left == 0;
+  assign syn_stats_ok = syn_tdata[59:44] == queue[syn_slot].info.nominal
+      && syn_tdata[43] == queue[syn_slot].info.guard_split_hit
+      && syn_tdata[42] == queue[syn_slot].info.guard_fallback_hit && syn_tdata[41:0] == '0;
+
+  // Decision list entries as the contract with tpz_tree gives them
+  assign dl_leaf = fs_dl_rdata.cbf_luma_coded;
+  assign dl_chroma_rule = dl_leaf
+      && (fs_dl_rdata.log2_size >= 3'd3 || (fs_dl_rdata.x4[0] && fs_dl_rdata.y4[0]));
 
   assign rec_beat = rec_tvalid && rec_tready;
   assign rec_slot = IndexW'(rec_packets);
@@ -152,6 +172,7 @@ module tpz_out_chk
     rec_tdata_q <= rec_tdata;
     rec_tlast_q <= rec_tlast;
     rec_tuser_q <= rec_tuser;
+    dl_valid_q  <= rst_n && fs_dl_en;
   end
 
   // CTUs, releases and packets
@@ -167,6 +188,7 @@ module tpz_out_chk
       last_ctus        <= 0;
       accept_q         <= 1'b0;
       syn_open         <= 1'b0;
+      syn_after_stats  <= 1'b0;
       rec_open         <= 1'b0;
       syn_levels_left  <= 0;
       rec_beats        <= 0;
@@ -187,6 +209,7 @@ module tpz_out_chk
 
       if (syn_beat) begin
         syn_open <= !syn_tlast;
+        syn_after_stats <= syn_typed && syn_type == RecStats;
         if (syn_levels_left != 0) syn_levels_left <= syn_levels_left - 1;
         else if (syn_open && syn_type == RecRes) syn_levels_left <= 1 << (2 * syn_tdata[57:55] - 2);
         if (syn_tlast) begin
@@ -272,6 +295,28 @@ module tpz_out_chk
   assert property (@(posedge clk) disable iff (!rst_n) !syn_beat || syn_tlast == syn_trailer_here);
   a_syn_trailer_values :
   assert property (@(posedge clk) disable iff (!rst_n) !syn_beat || !syn_tlast || syn_trailer_ok);
+  a_syn_stats_then_trailer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !syn_beat || !syn_typed || (syn_type == RecEnd) == syn_after_stats);
+  a_syn_stats_values :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !syn_beat || !syn_typed || syn_type != RecStats || syn_stats_ok);
+
+  // Decision list entries
+  a_dl_chroma_here :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !dl_valid_q || fs_dl_rdata.kind != DlTt || fs_dl_rdata.chroma_here == dl_chroma_rule);
+  a_dl_tt_size :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !dl_valid_q || fs_dl_rdata.kind != DlTt
+      || (fs_dl_rdata.log2_size >= 3'd2 && fs_dl_rdata.log2_size <= 3'd6));
+  a_dl_cu_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !dl_valid_q || fs_dl_rdata.kind != DlCu
+      || (fs_dl_rdata.log2_size >= 3'd3 && fs_dl_rdata.log2_size <= 3'd6
+      && fs_dl_rdata.split_count <= 3'd3
+      && (!fs_dl_rdata.part_nxn || fs_dl_rdata.log2_size == 3'd3)
+      && fs_dl_rdata.chroma_idx <= 3'd4));
   a_rec_header :
   assert property (@(posedge clk) disable iff (!rst_n) !rec_beat || rec_open || rec_header_ok);
   a_rec_length :

@@ -48,6 +48,10 @@ module tpz_ctl
   localparam logic [11:0] AddrBaseCrLo = 12'h060;
   localparam logic [11:0] AddrBaseCrHi = 12'h064;
   localparam logic [11:0] AddrStride = 12'h068;
+  localparam logic [11:0] AddrPicSearch = 12'h06C;
+  localparam logic [11:0] AddrPicRmdCap = 12'h070;
+  localparam logic [11:0] AddrPicRdoCount = 12'h074;
+  localparam logic [11:0] AddrPicGuard = 12'h078;
 
   localparam logic [31:0] IdValue = 32'h5450_5A31;
   localparam logic [31:0] VersionValue = 32'h0001_0000;
@@ -68,11 +72,28 @@ module tpz_ctl
   localparam int unsigned BaseHiW = BaseW - 32;
   localparam int unsigned StrideW = 16;
   localparam int unsigned StrideChromaLsb = 16;
+  localparam int unsigned SearchDepthMinLsb = 0;
+  localparam int unsigned SearchDepthMaxLsb = 4;
+  localparam int unsigned SearchTuSplitBit = 8;
+  localparam int unsigned SearchStrongSmoothBit = 9;
+  localparam int unsigned RmdCapFieldsW = NumDepths * RmdCapW;
+  localparam int unsigned RdoCountFieldsW = NumDepths * RdoCountW;
+  localparam int unsigned GuardFallbackLsb = 16;
   localparam int unsigned AlignLog2 = 6;
-  localparam int unsigned SizeAlignLog2 = 4;
+  localparam int unsigned SizeAlignLog2 = 3;
   localparam int unsigned LiveCountW = $clog2(RingDepth + 1);
   localparam int unsigned QueueCountW = $clog2(QueueDepth + 1);
   localparam logic signed [OffsetW-1:0] MaxChromaOffset = 5'sd12;
+  localparam logic [RmdCapW-1:0] MaxRmdCap = RmdCapW'(MaxRmdCands);
+  localparam logic [RdoCountW-1:0] MaxRdoCountEnd = 2'd2;
+
+  // Search settings out of reset
+  localparam logic [DepthW-1:0] ResetDepthMin = 3'd0;
+  localparam logic [DepthW-1:0] ResetDepthMax = 3'd4;
+  localparam logic [NumDepths-1:0][RmdCapW-1:0] ResetRmdCap = {NumDepths{4'd10}};
+  localparam logic [NumDepths-1:0][RdoCountW-1:0] ResetRdoCount = {2'd2, 2'd3, 2'd3, 2'd3, 2'd2};
+  localparam logic [GuardW-1:0] ResetGuardSplit = 16'd2400;
+  localparam logic [GuardW-1:0] ResetGuardFallback = 16'd2700;
 
   // Interrupt bits
   localparam int unsigned IrqPicDone = 0;
@@ -132,6 +153,8 @@ module tpz_ctl
   logic ring_full;
   logic id_in_use;
   logic geometry_ok;
+  logic search_ok;
+  logic [NumDepths-1:0] depth_ok;
   logic layout_ok;
   logic [WidthW+1:0] luma_row_bytes;
   logic [WidthW+1:0] chroma_row_bytes;
@@ -199,6 +222,18 @@ module tpz_ctl
         reg_rdata[StrideW-1:0] = shadow.stride_y;
         reg_rdata[StrideChromaLsb+:StrideW] = shadow.stride_c;
       end
+      AddrPicSearch: begin
+        reg_rdata[SearchDepthMinLsb+:DepthW] = shadow.depth_min;
+        reg_rdata[SearchDepthMaxLsb+:DepthW] = shadow.depth_max;
+        reg_rdata[SearchTuSplitBit] = shadow.tu_split;
+        reg_rdata[SearchStrongSmoothBit] = shadow.strong_smooth;
+      end
+      AddrPicRmdCap: reg_rdata[RmdCapFieldsW-1:0] = shadow.rmd_cap;
+      AddrPicRdoCount: reg_rdata[RdoCountFieldsW-1:0] = shadow.rdo_count;
+      AddrPicGuard: begin
+        reg_rdata[GuardW-1:0] = shadow.guard_split;
+        reg_rdata[GuardFallbackLsb+:GuardW] = shadow.guard_fallback;
+      end
       default: reg_hit = 1'b0;
     endcase
   end
@@ -207,6 +242,13 @@ module tpz_ctl
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       shadow <= '0;
+      shadow.depth_min <= ResetDepthMin;
+      shadow.depth_max <= ResetDepthMax;
+      shadow.tu_split <= 1'b1;
+      shadow.rmd_cap <= ResetRmdCap;
+      shadow.rdo_count <= ResetRdoCount;
+      shadow.guard_split <= ResetGuardSplit;
+      shadow.guard_fallback <= ResetGuardFallback;
     end else if (reg_write) begin
       case (reg_addr)
         AddrPicId: shadow.pic_id <= merged[PicIdW-1:0];
@@ -233,6 +275,18 @@ module tpz_ctl
         AddrStride: begin
           shadow.stride_y <= merged[StrideW-1:0];
           shadow.stride_c <= merged[StrideChromaLsb+:StrideW];
+        end
+        AddrPicSearch: begin
+          shadow.depth_min <= merged[SearchDepthMinLsb+:DepthW];
+          shadow.depth_max <= merged[SearchDepthMaxLsb+:DepthW];
+          shadow.tu_split <= merged[SearchTuSplitBit];
+          shadow.strong_smooth <= merged[SearchStrongSmoothBit];
+        end
+        AddrPicRmdCap: shadow.rmd_cap <= merged[RmdCapFieldsW-1:0];
+        AddrPicRdoCount: shadow.rdo_count <= merged[RdoCountFieldsW-1:0];
+        AddrPicGuard: begin
+          shadow.guard_split <= merged[GuardW-1:0];
+          shadow.guard_fallback <= merged[GuardFallbackLsb+:GuardW];
         end
         default: ;
       endcase
@@ -268,7 +322,21 @@ module tpz_ctl
       && shadow.cb_qp_offset >= -MaxChromaOffset
       && shadow.cb_qp_offset <= MaxChromaOffset
       && shadow.cr_qp_offset >= -MaxChromaOffset
-      && shadow.cr_qp_offset <= MaxChromaOffset;
+      && shadow.cr_qp_offset <= MaxChromaOffset
+      && search_ok;
+
+  // Search ranges, checked with the geometry as reason 3
+  always_comb begin
+    for (int unsigned d = 0; d < NumDepths; d++) begin
+      depth_ok[d] = shadow.rmd_cap[d] != '0 && shadow.rmd_cap[d] <= MaxRmdCap
+          && shadow.rdo_count[d] != '0;
+      if (d == 0 || d == MaxDepth) depth_ok[d] &= shadow.rdo_count[d] <= MaxRdoCountEnd;
+    end
+  end
+
+  assign search_ok = shadow.depth_min <= shadow.depth_max
+      && shadow.depth_max <= DepthW'(MaxDepth)
+      && &depth_ok;
 
   // P010 rows hold two bytes per sample and interleave Cb with Cr, so both
   // planes need 2W bytes. Planar 8-bit needs W for luma and W/2 for chroma.

@@ -41,8 +41,8 @@ module tpz_fetch_ar
   qp_t qp_q;
   logic [CtuXW-1:0] last_col_q;
   logic [CtuYW-1:0] last_row_q;
-  logic [1:0] pic_width_code_q;
-  logic [1:0] pic_height_code_q;
+  logic [EdgeCodeW-1:0] pic_width_code_q;
+  logic [EdgeCodeW-1:0] pic_height_code_q;
   logic [15:0] stride_y_q;
   logic [15:0] stride_c_q;
   logic [AxiAddrW-1:0] row_base_y_q;
@@ -54,8 +54,8 @@ module tpz_fetch_ar
 
   // Segment and plane
   logic seg_pair_q;
-  logic [1:0] seg_width_code_q;
-  logic [1:0] seg_height_code_q;
+  logic [EdgeCodeW-1:0] seg_width_code_q;
+  logic [EdgeCodeW-1:0] seg_height_code_q;
   plane_e plane_q;
   logic [AxiAddrW-1:0] burst_addr_q;
   logic [AxiAddrW-1:0] row_addr_q;
@@ -117,8 +117,8 @@ module tpz_fetch_ar
       format_q <= cfg.ring[pic.tag].format;
       last_col_q <= CtuXW'((cfg.ring[pic.tag].width - 1'b1) >> CtuLog2);
       last_row_q <= CtuYW'((cfg.ring[pic.tag].height - 1'b1) >> CtuLog2);
-      pic_width_code_q <= 2'((cfg.ring[pic.tag].width - 1'b1) >> 4);
-      pic_height_code_q <= 2'((cfg.ring[pic.tag].height - 1'b1) >> 4);
+      pic_width_code_q <= EdgeCodeW'((cfg.ring[pic.tag].width - 1'b1) >> 3);
+      pic_height_code_q <= EdgeCodeW'((cfg.ring[pic.tag].height - 1'b1) >> 3);
     end
   end
 
@@ -143,8 +143,8 @@ module tpz_fetch_ar
     seg_entry.layout.slot_b = free_second;
     seg_entry.layout.format = format_q;
     seg_entry.layout.bit_depth_10 = bit_depth_10_q;
-    seg_entry.layout.width_code = seg_last_col ? pic_width_code_q : 2'd3;
-    seg_entry.layout.height_code = seg_last_row ? pic_height_code_q : 2'd3;
+    seg_entry.layout.width_code = seg_last_col ? pic_width_code_q : FullCode;
+    seg_entry.layout.height_code = seg_last_row ? pic_height_code_q : FullCode;
   end
 
   always_ff @(posedge clk) begin

@@ -14,6 +14,10 @@ package tpz_fetch_pkg;
   localparam logic [SlotW-1:0] SingleSlot = 3'd1;
   localparam logic [SlotW-1:0] PairSlots = 3'd2;
 
+  // Size of an edge CTU in steps of 8 luma columns or rows, 7 for a whole CTU
+  localparam int unsigned EdgeCodeW = 3;
+  localparam logic [EdgeCodeW-1:0] FullCode = 3'd7;
+
   // Segment table: one entry per row segment of one or two CTUs
   localparam int unsigned SegDepth = 8;
   localparam int unsigned SegIdxW = 3;
@@ -45,8 +49,8 @@ package tpz_fetch_pkg;
     slot_t slot_b;
     src_format_e format;
     logic bit_depth_10;
-    logic [1:0] width_code;
-    logic [1:0] height_code;
+    logic [EdgeCodeW-1:0] width_code;
+    logic [EdgeCodeW-1:0] height_code;
   } seg_layout_t;
 
   typedef struct packed {
@@ -59,22 +63,21 @@ package tpz_fetch_pkg;
     seg_layout_t layout;
   } seg_t;
 
-  // Beats of one CTU row of a plane, for a CTU of 16 * (width_code + 1) luma columns
+  // Beats of one CTU row of a plane, for a CTU of 8 * (width_code + 1) luma columns. A P010
+  // beat holds 8 luma columns in either plane, a planar beat 16 luma or 32 chroma-plane columns.
   function automatic logic [3:0] part_beats(input src_format_e format, input logic chroma,
-                                            input logic [1:0] width_code);
-    logic [3:0] quarters;
-    quarters = 4'(width_code) + 4'd1;
-    if (format == FmtP010) return quarters << 1;
-    if (chroma) return 4'(width_code[1]) + 4'd1;
-    return quarters;
+                                            input logic [EdgeCodeW-1:0] width_code);
+    if (format == FmtP010) return 4'(width_code) + 4'd1;
+    if (chroma) return 4'(width_code[2]) + 4'd1;
+    return 4'(width_code[2:1]) + 4'd1;
   endfunction
 
   // Beats of one segment row of a plane
   function automatic logic [RowBeatsW-1:0] row_beats(input src_format_e format, input logic pair,
                                                      input logic chroma,
-                                                     input logic [1:0] width_code);
+                                                     input logic [EdgeCodeW-1:0] width_code);
     logic [RowBeatsW-1:0] first_part;
-    first_part = pair ? RowBeatsW'(part_beats(format, chroma, 2'd3)) : '0;
+    first_part = pair ? RowBeatsW'(part_beats(format, chroma, FullCode)) : '0;
     return first_part + RowBeatsW'(part_beats(format, chroma, width_code));
   endfunction
 
@@ -88,11 +91,8 @@ package tpz_fetch_pkg;
 
   // Rows of a plane inside the picture, minus one
   function automatic logic [RowW-1:0] plane_last_row(input logic chroma,
-                                                     input logic [1:0] height_code);
-    logic [RowW:0] rows;
-    rows = chroma ? {(RowW - 2)'(height_code) + 4'd1, 3'b000} :
-        {(RowW - 3)'(height_code) + 3'd1, 4'b0000};
-    return RowW'(rows - 1'b1);
+                                                     input logic [EdgeCodeW-1:0] height_code);
+    return chroma ? {1'b0, height_code, 2'b11} : {height_code, 3'b111};
   endfunction
 
 endpackage

@@ -33,7 +33,7 @@ module tpz_fetch_rx
   logic [RowBeatsW-1:0] beat_q;
 
   logic chroma;
-  logic [1:0] first_width_code;
+  logic [EdgeCodeW-1:0] first_width_code;
   logic [RowBeatsW-1:0] beats_a;
   logic [RowBeatsW-1:0] beats_row;
   logic in_b;
@@ -48,12 +48,12 @@ module tpz_fetch_rx
   logic [15:0][SampleW-1:0] planar_samples;
   logic [7:0][SampleW-1:0] p010_samples;
   logic [RowSamples-1:0][SampleW-1:0] row_samples_q;
-  logic [1:0] hand_width_code_q;
+  logic [EdgeCodeW-1:0] hand_width_code_q;
   sample_t pad_low;
   sample_t pad_high;
 
   assign chroma = plane_q != PlaneY;
-  assign first_width_code = seg.pair ? 2'd3 : seg.width_code;
+  assign first_width_code = seg.pair ? FullCode : seg.width_code;
   assign beats_a = RowBeatsW'(part_beats(seg.format, chroma, first_width_code));
   assign beats_row = row_beats(seg.format, seg.pair, chroma, seg.width_code);
   assign in_b = seg.pair && (beat_q >= beats_a);
@@ -151,16 +151,17 @@ module tpz_fetch_rx
     end
   end
 
-  // Right-edge padding repeats the last column inside the picture
+  // Right-edge padding repeats the last column inside the picture. A planar row can hold
+  // samples past that column from the partial last beat, and they are replaced as well.
   always_comb begin
-    pad_low  = row_samples_q[{hand_width_code_q, 3'b111}];
-    pad_high = row_samples_q[{1'b1, hand_width_code_q, 3'b111}];
-    if (hand_kind == RowY) pad_low = row_samples_q[{hand_width_code_q, 4'b1111}];
+    pad_low  = row_samples_q[{1'b0, hand_width_code_q, 2'b11}];
+    pad_high = row_samples_q[{1'b1, hand_width_code_q, 2'b11}];
+    if (hand_kind == RowY) pad_low = row_samples_q[{hand_width_code_q, 3'b111}];
     for (int unsigned i = 0; i < RowSamples; i++) begin
       hand_data[i] = row_samples_q[i];
       if (hand_kind == RowY) begin
-        if ((i / 16) > hand_width_code_q) hand_data[i] = pad_low;
-      end else if (((i % 32) / 8) > hand_width_code_q) begin
+        if ((i / 8) > hand_width_code_q) hand_data[i] = pad_low;
+      end else if (((i % 32) / 4) > hand_width_code_q) begin
         hand_data[i] = (i < 32) ? pad_low : pad_high;
       end
     end

@@ -51,14 +51,19 @@ module tpz_out
   logic [DlAddrW-1:0] dl_count;
   logic [CtuDistW-1:0] distortion;
   logic [RateW-1:0] rate;
+  logic [NominalW-1:0] nominal;
+  logic guard_split_hit;
+  logic guard_fallback_hit;
   logic [PicIdW-1:0] pic_id;
   logic bit_depth_10;
   logic signed [4:0] cb_qp_offset;
   logic signed [4:0] cr_qp_offset;
+  logic strong_smooth;
   logic [WidthW-1:0] width_left;
   logic [HeightW-1:0] height_left;
 
   logic [StreamW-1:0] header;
+  logic [StreamW-1:0] stats;
   logic [StreamW-1:0] trailer;
   logic [TuserW-1:0] user;
 
@@ -106,16 +111,20 @@ module tpz_out
 
   always_ff @(posedge clk) begin
     if (accept) begin
-      desc         <= ctu_in.info.desc;
-      dl_count     <= ctu_in.info.dl_count;
-      distortion   <= ctu_in.info.distortion;
-      rate         <= ctu_in.info.rate;
-      pic_id       <= cfg.ring[in_tag].pic_id;
-      bit_depth_10 <= cfg.ring[in_tag].bit_depth_10;
-      cb_qp_offset <= cfg.ring[in_tag].cb_qp_offset;
-      cr_qp_offset <= cfg.ring[in_tag].cr_qp_offset;
-      width_left   <= cfg.ring[in_tag].width - in_x;
-      height_left  <= cfg.ring[in_tag].height - in_y;
+      desc               <= ctu_in.info.desc;
+      dl_count           <= ctu_in.info.dl_count;
+      distortion         <= ctu_in.info.distortion;
+      rate               <= ctu_in.info.rate;
+      nominal            <= ctu_in.info.nominal;
+      guard_split_hit    <= ctu_in.info.guard_split_hit;
+      guard_fallback_hit <= ctu_in.info.guard_fallback_hit;
+      pic_id             <= cfg.ring[in_tag].pic_id;
+      bit_depth_10       <= cfg.ring[in_tag].bit_depth_10;
+      cb_qp_offset       <= cfg.ring[in_tag].cb_qp_offset;
+      cr_qp_offset       <= cfg.ring[in_tag].cr_qp_offset;
+      strong_smooth      <= cfg.ring[in_tag].strong_smooth;
+      width_left         <= cfg.ring[in_tag].width - in_x;
+      height_left        <= cfg.ring[in_tag].height - in_y;
     end
   end
 
@@ -131,8 +140,10 @@ module tpz_out
     bit_depth_10,
     cb_qp_offset,
     cr_qp_offset,
-    9'd0
+    strong_smooth,
+    8'd0
   };
+  assign stats = {RecStats, nominal, guard_split_hit, guard_fallback_hit, 42'd0};
   assign trailer = {RecEnd, distortion, rate};
   assign user = {1'b0, desc.first};
 
@@ -148,6 +159,7 @@ module tpz_out
       .finish      (finish),
       .dl_count    (dl_count),
       .header      (header),
+      .stats       (stats),
       .trailer     (trailer),
       .user        (user),
       .pic_end     (desc.last),

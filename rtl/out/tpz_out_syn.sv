@@ -2,7 +2,8 @@
 // A small prefetch queue reads the decision list ahead while the sequencer turns each entry
 // into one beat: a CU record with MPM-coded luma modes or a transform-tree record, which for a
 // coded leaf is followed by the residual records and their level beats from the final store.
-// Store data and MPM codes join the beat one cycle after the sequencer issues it.
+// The statistics beat and the trailer close the packet. Store data and MPM codes join the beat
+// one cycle after the sequencer issues it.
 module tpz_out_syn
   import tpz_pkg::*;
 #(
@@ -19,6 +20,7 @@ module tpz_out_syn
     input  logic               finish,
     input  logic [DlAddrW-1:0] dl_count,
     input  logic [StreamW-1:0] header,
+    input  logic [StreamW-1:0] stats,
     input  logic [StreamW-1:0] trailer,
     input  logic [ TuserW-1:0] user,
     input  logic               pic_end,
@@ -47,6 +49,7 @@ module tpz_out_syn
     SynEntry,
     SynResidual,
     SynLevel,
+    SynStats,
     SynTrailer,
     SynDone
   } syn_state_e;
@@ -87,6 +90,10 @@ module tpz_out_syn
   logic [3:0] res_row;
   logic [2:0] entry_res;
   logic entry_leaf;
+  logic entry_cbf_cb;
+  logic entry_cbf_cr;
+  logic node8_cbf_cb;
+  logic node8_cbf_cr;
 
   // Beat issue
   logic credit_ok;
@@ -144,10 +151,15 @@ module tpz_out_syn
   );
 
   // Residual blocks of the head entry
-  assign entry_leaf = !entry.split_tu;
+  // The split flag of a forced split is not coded and reads 0, so a leaf is told by its
+  // coded cbf_luma. The chroma of four 4x4 leaves was flagged at their 8x8 node, which is
+  // the latest 8x8 node record when the fourth leaf arrives.
+  assign entry_leaf = entry.cbf_luma_coded;
+  assign entry_cbf_cb = entry.log2_size == 3'd2 ? node8_cbf_cb : entry.cbf_cb;
+  assign entry_cbf_cr = entry.log2_size == 3'd2 ? node8_cbf_cr : entry.cbf_cr;
   assign entry_res = {
-    entry_leaf && entry.chroma_here && entry.cbf_cr,
-    entry_leaf && entry.chroma_here && entry.cbf_cb,
+    entry_leaf && entry.chroma_here && entry_cbf_cr,
+    entry_leaf && entry.chroma_here && entry_cbf_cb,
     entry_leaf && entry.cbf_luma
   };
 
@@ -199,7 +211,7 @@ module tpz_out_syn
         issue_word = header;
         if (credit_ok) begin
           issue      = 1'b1;
-          state_next = dl_count == '0 ? SynTrailer : SynEntry;
+          state_next = dl_count == '0 ? SynStats : SynEntry;
         end
       end
 
@@ -239,7 +251,7 @@ module tpz_out_syn
           issue_cu  = entry.kind == DlCu;
           entry_pop = 1'b1;
           if (entry.kind == DlTt && entry_res != '0) state_next = SynResidual;
-          else if (entries_left == DlAddrW'(1'b1)) state_next = SynTrailer;
+          else if (entries_left == DlAddrW'(1'b1)) state_next = SynStats;
         end
       end
 
@@ -257,9 +269,17 @@ module tpz_out_syn
           issue_level = 1'b1;
           if (level_block_end) begin
             if (res_todo != '0) state_next = SynResidual;
-            else if (entries_left == '0) state_next = SynTrailer;
+            else if (entries_left == '0) state_next = SynStats;
             else state_next = SynEntry;
           end
+        end
+      end
+
+      SynStats: begin
+        issue_word = stats;
+        if (credit_ok) begin
+          issue      = 1'b1;
+          state_next = SynTrailer;
         end
       end
 
@@ -315,6 +335,10 @@ module tpz_out_syn
 
   // Transform block geometry, latched with the record that announces it
   always_ff @(posedge clk) begin
+    if (entry_pop && entry.kind == DlTt && entry.log2_size == 3'd3) begin
+      node8_cbf_cb <= entry.cbf_cb;
+      node8_cbf_cr <= entry.cbf_cr;
+    end
     if (entry_pop && entry.kind == DlTt) begin
       tb_x4   <= entry.x4;
       tb_y4   <= entry.y4;

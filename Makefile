@@ -35,7 +35,7 @@ mutants:
 	python3 dv/scripts/mutants.py run --units $(MUTANT_UNITS)
 
 # Unit and top-level tests add their rules here
-include $(wildcard dv/*/*.mk dv/units/*/*.mk)
+include $(wildcard dv/*/*.mk dv/units/*/*.mk syn/*.mk)
 
 clean:
 	rm -rf $(BUILD)

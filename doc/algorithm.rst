@@ -330,6 +330,16 @@ they lie in the current CTU, were searched, and come earlier in z-scan order.
 For 64x64 and 32x32 PUs the SATD sums only the 8x8 blocks whose column and row
 indices within the PU have an even sum.
 
+Early RDO skip
+~~~~~~~~~~~~~~
+
+The early skip is specified here but not used yet, so every kept candidate
+goes to the encoder. With ``n`` kept rough costs ``R``, the spread test
+compares the normalized standard deviation with ``alpha`` as
+``n * sum(R^2) - sum(R)^2 > alpha^2 * sum(R)^2``, with ``alpha^2`` a register
+in 16 fraction bits. When it holds, every candidate with ``n * R > sum(R)`` is
+dropped. The best candidate always survives.
+
 Encoder decisions
 ~~~~~~~~~~~~~~~~~
 
@@ -393,26 +403,40 @@ Block (log2 size)                ``c``
 32x32 (5)                        212
 ===============================  ======================================
 
-With ``B = 4`` for a 64x64 CU and 1 otherwise, ``n`` luma candidates, ``T`` 1
+Independent blocks are interleaved on the two lanes, so a step whose lanes
+each carry ``k`` independent chains of ``m`` dependent blocks of log2 size
+``L`` costs ``m * max(c(L), k * b(L))``, where ``b(L) = 4^(L - 2)`` is the
+block's beat count (1, 4, 16 and 64). With ``B = 4`` for a 64x64 CU and 1
+otherwise, ``L`` the log2 of the CU's largest luma transform block, ``T`` 1
 when the transform split is tried and 0 otherwise, and ``H = 4`` for each
 decision:
 
 =====================  ==========================================================
 Step                   Cost added
 =====================  ==========================================================
-2Nx2N luma             ``B * (c(L) + 4 * T * c(L - 1)) + (n = 3 ? c(L) : 0) + H``
-2Nx2N chroma           ``5 * B * (T and L >= 16 ? 4 * c(L - 2) : c(max(L - 1, 2))) + H``
+2Nx2N luma             ``B * max(c(L), 4 * T * c(L - 1)) + H``
+2Nx2N chroma           ``m * max(c(Lc), 5 * b(Lc)) + H``, with ``m = 4 * B`` and
+                       ``Lc = L - 2`` when ``T = 1`` and ``L >= 4``, otherwise
+                       ``m = B`` and ``Lc = max(L - 1, 2)``
 NxN luma               ``4 * (c(2) + H)``
-NxN chroma             ``5 * c(2) + H``
+NxN chroma             ``c(2) + H``
 split decision         ``H``, where both the split and an unsplit hypothesis exist
 =====================  ==========================================================
 
-``L`` in the table is the log2 of the luma block size, and ``n`` is the count
-of the candidate store entry. A fallback CU adds the same costs with ``n = 1``
-and ``T = 0``, but its chroma, which codes only the derived mode, costs
+The luma step needs no term for the candidate count, because the first-ranked
+candidate's chain is the longest and the other candidates are at most two per
+lane, which fit within it. The chroma step runs the five candidates of Cb on
+one lane and those of Cr on the other. A fallback CU adds the same costs with
+``T = 0``, except that its chroma, which codes only the derived mode, costs
 ``B * c(max(L - 1, 2)) + H`` for 2Nx2N and ``c(2) + H`` for NxN.
 
-The guard is read on entering each CU. When ``N >= GUARD_SPLIT``, the CU tries
+For example, a 64x64 CU that tries the transform split adds
+``4 * max(212, 264) + 4 = 1,060`` for luma and ``16 * max(30, 20) + 4 = 484``
+for chroma on entry, and an 8x8 CU with both hypotheses adds ``30 + 4`` and
+``9 + 4`` for 2Nx2N and ``52`` and ``13`` for NxN.
+
+The guard is read on entering each coded CU, a CU wholly outside the picture
+being neither entered nor charged. When ``N >= GUARD_SPLIT``, the CU tries
 no transform split. When ``N >= GUARD_FALLBACK``, the CU takes the fallback: if
 it has a hypothesis it codes that one alone (2Nx2N where it has one, else NxN)
 with only its first candidate for luma and each PU, no transform split and
@@ -445,10 +469,12 @@ Bits    Field
 19      ``BD`` is 10
 18:14   Cb QP offset of the picture, two's complement
 13:9    Cr QP offset of the picture, two's complement
-8:0     0
+8       ``STRONG_SMOOTH`` of the picture
+7:0     0
 ======  ====================================================
 
-The offsets let a decoder find the chroma QPs from the stream alone.
+The offsets and the smoothing bit let a decoder rebuild the samples from the
+stream alone.
 
 CU (type 2)
 ~~~~~~~~~~~
@@ -482,8 +508,9 @@ Transform tree node (type 3)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 One record per node of each CU's transform tree, in the order of clause
-7.3.8.8, following the CU record. A flag that is not coded has its value bit
-at 0.
+7.3.8.8, following the CU record. The tree of a 64x64 CU starts with a 64x64
+node whose split is inferred. A flag that is not coded has its value bit at
+0.
 
 ======  ====================================================
 Bits    Field
@@ -491,7 +518,7 @@ Bits    Field
 63:60   3
 59:56   column in the CTU, in 4-sample luma units
 55:52   row in the CTU, in 4-sample luma units
-51:49   ``log2(size)``, 2 to 5
+51:49   ``log2(size)``, 2 to 6
 48:46   ``trafoDepth``
 45      ``split_transform_flag`` coded
 44      ``split_transform_flag``

@@ -118,7 +118,7 @@ Second reading of the plan
      - serious
      - the list always holds planar and DC, the shallowest depth adds a
        spread of angular modes, and neighbour modes fill the list up to its
-       cap (algorithm specification, Rough candidate list)
+       cap (algorithm specification, Search, Rough search)
      - planned: quality run on mixed content against exhaustive search
    * - 12
      - The 4x4 transform split of an 8x8 CU after its 2Nx2N decision took 51
@@ -126,7 +126,7 @@ Second reading of the plan
      - serious
      - no 4x4 transform split of 2Nx2N where NxN is tried, and the split of
        the first-ranked candidate starts with the unsplit candidates
-       elsewhere (Transform split of 8x8 CUs)
+       elsewhere (Search, Encoder decisions)
      - planned: cycles per CTU with range {3,4} and {2,3} on textured
        content
    * - 13
@@ -134,13 +134,13 @@ Second reading of the plan
        on the scale of the costs (1000, 1100, 1200 dropped a candidate while
        10, 11, 12 did not)
      - serious
-     - the right-hand side is ``alpha^2 * sum(R)^2`` (Early RDO skip)
+     - the right-hand side is ``alpha^2 * sum(R)^2`` (Search, Early RDO skip)
      - planned: directed skip test with scaled cost sets
    * - 14
      - Between two pictures of large CUs the rough search cannot run ahead of
        the encoder, so the lanes idle about 980 cycles at the boundary
      - serious
-     - half SATD for 64x64 and 32x32 PUs (Half SATD for large PUs)
+     - half SATD for 64x64 and 32x32 PUs (Search, Rough search)
      - planned: boundary-idle measurement between smooth pictures
    * - 15
      - After an abort near a picture's end the syntax stream could not show

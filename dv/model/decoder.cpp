@@ -43,6 +43,11 @@ class PacketReader {
     return unpack_levels(beats.data(), count);
   }
 
+  int peek_type() {
+    if (position_ >= packet_.size()) fail("packet ends early");
+    return record_type(packet_[position_].data);
+  }
+
   bool at_end() const { return position_ == packet_.size(); }
 
   [[noreturn]] void fail(const std::string& reason) const {
@@ -105,6 +110,7 @@ std::vector<Beat> PictureDecoder::decode_ctu(const std::vector<Beat>& packet, in
   coding_quadtree(reader, kCtuSize * header_.ctu_x, kCtuSize * header_.ctu_y, kCtuLog2);
   if (have_cu_record_ || !flags_.empty()) reader.fail("CU record left over");
 
+  if (reader.peek_type() == kRecordStats) reader.next();
   reader.next_record(kRecordTrailer);
   if (!reader.at_end() || !packet.back().last) reader.fail("trailer is not the last beat");
   return recon_packet(header_beat, *state_, header_.ctu_x, header_.ctu_y);
@@ -238,9 +244,8 @@ void PictureDecoder::decode_block(PacketReader& reader, int component, int x, in
   const int bit_depth = state_->bit_depth();
   const bool luma = component == kLuma;
 
-  // Prediction, without strong smoothing as in the encoder
-  const std::vector<int> refs =
-      filter_references(state_->references(component, x, y, log2_size), log2_size, mode, luma, false, bit_depth);
+  const std::vector<int> refs = filter_references(state_->references(component, x, y, log2_size), log2_size, mode,
+                                                  luma, header_.strong_smooth, bit_depth);
   std::vector<int> samples = predict_block(refs, log2_size, mode, luma, bit_depth);
 
   if (cbf) {

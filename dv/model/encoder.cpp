@@ -1,19 +1,31 @@
-// Picture encoder
+// Picture encoder: the full search on real reconstruction
 #include <array>
+#include <limits>
 #include <stdexcept>
 #include <utility>
 
 #include "coding_state.h"
 #include "encoder.h"
 #include "predict.h"
-#include "quant.h"
 #include "rate.h"
 #include "source.h"
 #include "syntax.h"
 #include "tpz_model.h"
-#include "transform.h"
+#include "units.h"
 
 namespace tpz {
+
+uint32_t chain_cycles(int log2_size) {
+  constexpr uint32_t kChain[4] = {9, 30, 66, 212};
+  if (log2_size < 2 || log2_size > kMaxLog2Tb) throw std::logic_error("no chain cost for this size");
+  return kChain[log2_size - 2];
+}
+
+// m dependent blocks on each of k chains sharing one lane, each block taking one beat per 16 samples
+uint32_t interleaved_cycles(uint32_t chain_length, uint32_t chains, int log2_size) {
+  const uint32_t beats = 1u << (2 * (log2_size - 2));
+  return chain_length * std::max(chain_cycles(log2_size), chains * beats);
+}
 
 namespace {
 
@@ -54,8 +66,39 @@ struct CodingUnit {
   TransformNode tree;
   std::vector<CodedBlock> blocks;
   uint64_t distortion = 0;
-  uint32_t rate = 0;
+  uint64_t rate = 0;
 };
+
+// Distortion and rate of one side of a decision
+struct Cost {
+  uint64_t distortion = 0;
+  uint64_t rate = 0;
+
+  Cost& operator+=(const Cost& other) {
+    distortion += other.distortion;
+    rate += other.rate;
+    return *this;
+  }
+};
+
+struct Outcome {
+  Cost cost;
+  std::vector<CodingUnit> cus;
+};
+
+void split_node(TransformNode& node) {
+  node.split = true;
+  node.children.clear();
+  const int half = 1 << (node.log2_size - 1);
+  for (int i = 0; i < 4; ++i) {
+    TransformNode child;
+    child.x = node.x + (i & 1) * half;
+    child.y = node.y + (i >> 1) * half;
+    child.log2_size = node.log2_size - 1;
+    child.depth = node.depth + 1;
+    node.children.push_back(child);
+  }
+}
 
 bool split_transform_coded(const CodingUnit& cu, const TransformNode& node) {
   const int max_depth = kMaxTrafoDepthIntra + (cu.part_nxn ? 1 : 0);
@@ -71,26 +114,64 @@ bool chroma_cbf(const CodingUnit& cu, const TransformNode& node, int chroma) {
   return false;
 }
 
+// Chroma blocks of a transform tree in coding order, each with the node that carries it
+void chroma_targets(TransformNode& node, std::vector<TransformNode*>& targets) {
+  if (!node.split) {
+    if (node.log2_size > 2) targets.push_back(&node);
+    return;
+  }
+
+  // Four 4x4 luma blocks share one 4x4 chroma block, coded with the last of them
+  if (node.log2_size == 3) {
+    targets.push_back(&node.children.back());
+    return;
+  }
+  for (TransformNode& child : node.children) chroma_targets(child, targets);
+}
+
+uint64_t cu_rate(const Tables& tables, const CodingUnit& cu) {
+  uint64_t rate = 0;
+  for (bool flag : cu.split_flags) rate += tables.cost[flag ? kSplitCu1 : kSplitCu0];
+  if (cu.log2_size == 3) rate += tables.cost[cu.part_nxn ? kPartNxN : kPart2Nx2N];
+  for (int pu = 0; pu < (cu.part_nxn ? 4 : 1); ++pu) {
+    rate += luma_mode_cost(tables, cu.mode_syntax[pu].prev_flag, cu.mode_syntax[pu].value);
+  }
+  rate += chroma_mode_cost(tables, cu.chroma_index);
+
+  std::vector<const TransformNode*> nodes{&cu.tree};
+  while (!nodes.empty()) {
+    const TransformNode* node = nodes.back();
+    nodes.pop_back();
+    if (split_transform_coded(cu, *node)) rate += tables.cost[node->split ? kSplitTu1 : kSplitTu0];
+    for (const TransformNode& child : node->children) nodes.push_back(&child);
+  }
+  for (const CodedBlock& block : cu.blocks) rate += block.rate;
+  return rate;
+}
+
 class PictureEncoder {
  public:
-  PictureEncoder(const PicConfig& cfg, const Tables& tables, const SourcePicture& source, int tag,
-                 SearchPolicy& search)
+  PictureEncoder(const PicConfig& cfg, const Tables& tables, const SourcePicture& source, int tag)
       : cfg_(cfg),
         tables_(tables),
         source_(source),
-        search_(search),
         tag_(tag),
         bit_depth_(cfg.bd10 ? 10 : 8),
+        lambda_(lambda_rdo(tables, cfg.qp, bit_depth_)),
         state_(int(cfg.width), int(cfg.height), bit_depth_) {}
 
   CtuPackets encode_ctu(int ctu_x, int ctu_y, bool last);
 
  private:
-  void coding_quadtree(int x, int y, int log2_size, std::vector<bool>& pending, std::vector<CodingUnit>& cus);
-  CodingUnit code_cu(int x, int y, int log2_size, std::vector<bool> split_flags);
-  void code_transform_tree(CodingUnit& cu, TransformNode& node);
-  int code_block(CodingUnit& cu, int component, int x, int y, int log2_size, int mode);
-  int qp_prime(int component) const;
+  uint64_t rd(const Cost& cost) const { return rd_cost(cost.distortion, cost.rate, lambda_); }
+  const RoughPu& rough_pu(int depth, int x, int y) const;
+
+  Outcome decide_cu(int x, int y, int depth);
+  CodingUnit code_2nx2n(int x, int y, int log2_size, const RoughPu& pu, bool try_split, bool fallback);
+  CodingUnit code_nxn(int x, int y, bool fallback);
+  Cost code_luma_node(CodingUnit& cu, TransformNode& node, int mode, bool try_split);
+  void code_chroma(CodingUnit& cu, bool fallback);
+  CodedBlock code_block(int component, int x, int y, int log2_size, int mode);
   void emit_cu(const CodingUnit& cu, std::vector<uint64_t>& beats) const;
   void emit_transform_tree(const CodingUnit& cu, const TransformNode& node, bool parent_cb, bool parent_cr,
                            std::vector<uint64_t>& beats) const;
@@ -98,16 +179,23 @@ class PictureEncoder {
   const PicConfig& cfg_;
   const Tables& tables_;
   const SourcePicture& source_;
-  SearchPolicy& search_;
   int tag_;
   int bit_depth_;
+  uint64_t lambda_;
   CodingState state_;
+  RoughCtu rough_;
+  RoughCtu left_rough_;
+  uint32_t nominal_ = 0;
+  bool guard_split_reached_ = false;
+  bool guard_fallback_reached_ = false;
 };
 
 CtuPackets PictureEncoder::encode_ctu(int ctu_x, int ctu_y, bool last) {
-  std::vector<CodingUnit> cus;
-  std::vector<bool> pending;
-  coding_quadtree(kCtuSize * ctu_x, kCtuSize * ctu_y, kCtuLog2, pending, cus);
+  rough_ = rough_search_ctu(cfg_, tables_, source_.planes[kLuma], ctu_x, ctu_y, ctu_x > 0 ? &left_rough_ : nullptr);
+  nominal_ = 0;
+  guard_split_reached_ = false;
+  guard_fallback_reached_ = false;
+  const Outcome outcome = decide_cu(kCtuSize * ctu_x, kCtuSize * ctu_y, 0);
 
   HeaderRecord header;
   header.pic_id = cfg_.pic_id;
@@ -120,197 +208,348 @@ CtuPackets PictureEncoder::encode_ctu(int ctu_x, int ctu_y, bool last) {
   header.bd10 = cfg_.bd10;
   header.cb_qp_offset = cfg_.cb_qp_offset;
   header.cr_qp_offset = cfg_.cr_qp_offset;
+  header.strong_smooth = cfg_.strong_smooth;
   const uint64_t header_beat = pack_header(header);
 
   CtuPackets packets;
   packets.cx = ctu_x;
   packets.cy = ctu_y;
   packets.distortion = 0;
-  packets.rate = 0;
+  packets.nominal_count = nominal_;
+  packets.guard_split_reached = guard_split_reached_;
+  packets.guard_fallback_reached = guard_fallback_reached_;
+  uint64_t rate = 0;
   std::vector<uint64_t> beats{header_beat};
-  for (const CodingUnit& cu : cus) {
+  for (const CodingUnit& cu : outcome.cus) {
     emit_cu(cu, beats);
     packets.distortion += cu.distortion;
-    packets.rate += cu.rate;
+    rate += cu_rate(tables_, cu);
   }
+
+  // The decisions keep their own sums, so a slip in either shows up here
+  if (packets.distortion != outcome.cost.distortion || rate != outcome.cost.rate) {
+    throw std::logic_error("CTU cost differs from the sum of its decisions");
+  }
+  packets.rate = uint32_t(rate);
+  beats.push_back(pack_stats(nominal_, guard_split_reached_, guard_fallback_reached_));
   beats.push_back(pack_trailer(packets.distortion, packets.rate));
   packets.syn = make_packet(beats, header.first);
   packets.rec = recon_packet(header_beat, state_, ctu_x, ctu_y);
+  left_rough_ = std::move(rough_);
   return packets;
 }
 
-// Split flags collect in pending until the CU they precede
-void PictureEncoder::coding_quadtree(int x, int y, int log2_size, std::vector<bool>& pending,
-                                     std::vector<CodingUnit>& cus) {
-  const int size = 1 << log2_size;
-  if (x >= state_.width() || y >= state_.height()) return;
-  const bool inside = x + size <= state_.width() && y + size <= state_.height();
-
-  bool split = !inside;
-  if (inside && log2_size > 3) {
-    split = search_.split_cu(x, y, log2_size);
-    pending.push_back(split);
-  }
-
-  if (!split) {
-    cus.push_back(code_cu(x, y, log2_size, std::move(pending)));
-    pending.clear();
-    return;
-  }
-  const int half = size / 2;
-  for (int i = 0; i < 4; ++i) coding_quadtree(x + (i & 1) * half, y + (i >> 1) * half, log2_size - 1, pending, cus);
+const RoughPu& PictureEncoder::rough_pu(int depth, int x, int y) const {
+  const RoughPu& pu = rough_.pus[pu_index(depth, x % kCtuSize, y % kCtuSize)];
+  if (!pu.searched || pu.count < 1) throw std::logic_error("encoder reached a PU the rough search skipped");
+  return pu;
 }
 
-CodingUnit PictureEncoder::code_cu(int x, int y, int log2_size, std::vector<bool> split_flags) {
+Outcome PictureEncoder::decide_cu(int x, int y, int depth) {
+  Outcome outcome;
+  const int log2_size = kCtuLog2 - depth;
+  const int size = 1 << log2_size;
+  if (x >= state_.width() || y >= state_.height()) return outcome;
+  const bool inside = x + size <= state_.width() && y + size <= state_.height();
+
+  // Guard
+  const bool no_transform_split = nominal_ >= cfg_.guard_split;
+  const bool fallback = nominal_ >= cfg_.guard_fallback;
+  guard_split_reached_ = guard_split_reached_ || no_transform_split;
+  guard_fallback_reached_ = guard_fallback_reached_ || fallback;
+
+  // Hypotheses
+  const bool has_2nx2n = inside && depth >= cfg_.depth_min;
+  const bool has_nxn = inside && depth == 3 && cfg_.depth_max == 4;
+  const bool has_unsplit = has_2nx2n || has_nxn;
+  const bool explores_split = !inside || (depth < 3 && depth < cfg_.depth_max && !(fallback && has_unsplit));
+  const bool flag_coded = inside && log2_size > 3;
+  const int block_log2 = std::min(log2_size, kMaxLog2Tb);
+  const uint32_t blocks = log2_size > kMaxLog2Tb ? 4 : 1;
+  const bool try_split = cfg_.tu_split && block_log2 >= 3 && !has_nxn && !no_transform_split && !fallback;
+  const RoughPu* pu = has_2nx2n ? &rough_pu(depth, x, y) : nullptr;
+
+  // Nominal cost of the unsplit hypotheses
+  const int chroma_log2 = std::max(block_log2 - 1, 2);
+  if (fallback) {
+    if (has_2nx2n) {
+      nominal_ += blocks * chain_cycles(block_log2) + kDecisionCycles + blocks * chain_cycles(chroma_log2) +
+                  kDecisionCycles;
+    } else if (has_nxn) {
+      nominal_ += 4 * (chain_cycles(2) + kDecisionCycles) + chain_cycles(2) + kDecisionCycles;
+    }
+  } else {
+    if (has_2nx2n) {
+      const uint32_t split = try_split ? 1 : 0;
+      nominal_ += blocks * std::max(chain_cycles(block_log2), 4 * split * chain_cycles(block_log2 - 1)) +
+                  kDecisionCycles;
+      const bool chroma_split = try_split && block_log2 >= 4;
+      const uint32_t chain_length = chroma_split ? 4 * blocks : blocks;
+      nominal_ += interleaved_cycles(chain_length, 5, chroma_split ? block_log2 - 2 : chroma_log2) + kDecisionCycles;
+    }
+    if (has_nxn) nominal_ += 4 * (chain_cycles(2) + kDecisionCycles) + chain_cycles(2) + kDecisionCycles;
+  }
+
+  // Unsplit
+  CodingUnit unsplit;
+  if (has_2nx2n) unsplit = code_2nx2n(x, y, log2_size, *pu, try_split, fallback);
+  if (has_nxn && !(fallback && has_2nx2n)) {
+    RegionCopy keep;
+    if (has_2nx2n) keep = state_.save(x, y, log2_size);
+    CodingUnit nxn = code_nxn(x, y, fallback);
+    if (!has_2nx2n || rd(Cost{nxn.distortion, nxn.rate}) < rd(Cost{unsplit.distortion, unsplit.rate})) {
+      unsplit = std::move(nxn);
+    } else {
+      state_.restore(keep);
+    }
+  }
+  if (has_unsplit && flag_coded) {
+    unsplit.split_flags.push_back(false);
+    unsplit.rate += tables_.cost[kSplitCu0];
+  }
+  if (!explores_split) {
+    outcome.cost = Cost{unsplit.distortion, unsplit.rate};
+    outcome.cus.push_back(std::move(unsplit));
+    return outcome;
+  }
+
+  // Split
+  RegionCopy keep;
+  if (has_unsplit) keep = state_.save(x, y, log2_size);
+  const int half = size / 2;
+  for (int k = 0; k < 4; ++k) {
+    Outcome child = decide_cu(x + half * (k & 1), y + half * (k >> 1), depth + 1);
+    outcome.cost += child.cost;
+    for (CodingUnit& cu : child.cus) outcome.cus.push_back(std::move(cu));
+  }
+  if (flag_coded) {
+    CodingUnit& first = outcome.cus.front();
+    first.split_flags.insert(first.split_flags.begin(), true);
+    first.rate += tables_.cost[kSplitCu1];
+    outcome.cost.rate += tables_.cost[kSplitCu1];
+  }
+  if (!has_unsplit) return outcome;
+
+  nominal_ += kDecisionCycles;
+  if (rd(outcome.cost) < rd(Cost{unsplit.distortion, unsplit.rate})) return outcome;
+  state_.restore(keep);
+  Outcome kept;
+  kept.cost = Cost{unsplit.distortion, unsplit.rate};
+  kept.cus.push_back(std::move(unsplit));
+  return kept;
+}
+
+CodingUnit PictureEncoder::code_2nx2n(int x, int y, int log2_size, const RoughPu& pu, bool try_split, bool fallback) {
+  const std::array<int, 3> mpm = state_.most_probable_modes(x, y);
+  const int count = fallback ? 1 : pu.count;
+  CodingUnit best;
+  uint64_t best_cost = std::numeric_limits<uint64_t>::max();
+  RegionCopy best_copy;
+  bool last_is_best = false;
+
+  // Luma candidates in rank order, the first also trying the transform split
+  for (int rank = 0; rank < count; ++rank) {
+    const int mode = pu.modes[rank];
+    CodingUnit cu;
+    cu.x = x;
+    cu.y = y;
+    cu.log2_size = log2_size;
+    cu.luma_modes[0] = mode;
+    cu.mode_syntax[0] = luma_mode_syntax(mode, mpm);
+    cu.tree.x = x;
+    cu.tree.y = y;
+    cu.tree.log2_size = log2_size;
+    state_.set_luma_mode(x, y, log2_size, mode);
+
+    Cost luma;
+    if (log2_size > kMaxLog2Tb) {
+      split_node(cu.tree);
+      for (TransformNode& child : cu.tree.children) luma += code_luma_node(cu, child, mode, rank == 0 && try_split);
+    } else {
+      luma += code_luma_node(cu, cu.tree, mode, rank == 0 && try_split);
+    }
+    luma.rate += luma_mode_cost(tables_, cu.mode_syntax[0].prev_flag, cu.mode_syntax[0].value);
+    if (log2_size == 3) luma.rate += tables_.cost[kPart2Nx2N];
+
+    const uint64_t cost = rd(luma);
+    last_is_best = cost < best_cost;
+    if (last_is_best) {
+      best_cost = cost;
+      cu.distortion = luma.distortion;
+      cu.rate = luma.rate;
+      best = std::move(cu);
+      if (rank + 1 < count) best_copy = state_.save(x, y, log2_size);
+    }
+  }
+  if (!last_is_best) state_.restore(best_copy);
+
+  code_chroma(best, fallback);
+  return best;
+}
+
+// One luma block of the 2Nx2N tree, and its split into four when asked
+Cost PictureEncoder::code_luma_node(CodingUnit& cu, TransformNode& node, int mode, bool try_split) {
+  CodedBlock whole = code_block(kLuma, node.x, node.y, node.log2_size, mode);
+  Cost unsplit{whole.distortion, whole.rate};
+  if (split_transform_coded(cu, node)) unsplit.rate += tables_.cost[kSplitTu0];
+
+  if (try_split) {
+    const RegionCopy keep = state_.save(node.x, node.y, node.log2_size);
+    TransformNode trial = node;
+    split_node(trial);
+    std::array<CodedBlock, 4> parts;
+    Cost split{0, tables_.cost[kSplitTu1]};
+    for (int i = 0; i < 4; ++i) {
+      const TransformNode& child = trial.children[i];
+      parts[i] = code_block(kLuma, child.x, child.y, child.log2_size, mode);
+      split += Cost{parts[i].distortion, parts[i].rate};
+      if (split_transform_coded(cu, child)) split.rate += tables_.cost[kSplitTu0];
+    }
+    if (rd(split) < rd(unsplit)) {
+      for (int i = 0; i < 4; ++i) {
+        trial.children[i].luma_block = int(cu.blocks.size());
+        cu.blocks.push_back(std::move(parts[i]));
+      }
+      node = std::move(trial);
+      return split;
+    }
+    state_.restore(keep);
+  }
+
+  node.split = false;
+  node.luma_block = int(cu.blocks.size());
+  cu.blocks.push_back(std::move(whole));
+  return unsplit;
+}
+
+CodingUnit PictureEncoder::code_nxn(int x, int y, bool fallback) {
   CodingUnit cu;
   cu.x = x;
   cu.y = y;
-  cu.log2_size = log2_size;
-  cu.split_flags = std::move(split_flags);
-  const CuChoice choice = search_.choose_cu(x, y, log2_size);
-  cu.part_nxn = choice.part_nxn;
-  cu.chroma_index = choice.chroma_index;
-  if ((cu.part_nxn && log2_size != 3) || cu.chroma_index < 0 || cu.chroma_index > 4) {
-    throw std::logic_error("search chose an illegal CU");
-  }
-
-  // Luma modes, MPMs taken before the CU's own modes are stored
-  const int pu_count = cu.part_nxn ? 4 : 1;
-  const int pu_log2 = cu.part_nxn ? log2_size - 1 : log2_size;
-  for (int pu = 0; pu < pu_count; ++pu) {
-    const int pu_x = x + (pu & 1) * (1 << pu_log2);
-    const int pu_y = y + (pu >> 1) * (1 << pu_log2);
-    cu.luma_modes[pu] = choice.luma_modes[pu];
-    if (cu.luma_modes[pu] < 0 || cu.luma_modes[pu] > kModeDiag) throw std::logic_error("search chose an illegal mode");
-    cu.mode_syntax[pu] = luma_mode_syntax(cu.luma_modes[pu], state_.most_probable_modes(pu_x, pu_y));
-    state_.set_luma_mode(pu_x, pu_y, pu_log2, cu.luma_modes[pu]);
-  }
-
+  cu.log2_size = 3;
+  cu.part_nxn = true;
   cu.tree.x = x;
   cu.tree.y = y;
-  cu.tree.log2_size = log2_size;
-  cu.tree.depth = 0;
-  code_transform_tree(cu, cu.tree);
+  cu.tree.log2_size = 3;
+  split_node(cu.tree);
+  Cost luma{0, tables_.cost[kPartNxN]};
 
-  // Rate
-  uint32_t rate = 0;
-  for (bool flag : cu.split_flags) rate += tables_.cost[flag ? kSplitCu1 : kSplitCu0];
-  if (log2_size == 3) rate += tables_.cost[cu.part_nxn ? kPartNxN : kPart2Nx2N];
-  for (int pu = 0; pu < pu_count; ++pu) {
-    rate += luma_mode_cost(tables_, cu.mode_syntax[pu].prev_flag, cu.mode_syntax[pu].value);
+  // PUs in z-scan order, each seeing the modes and reconstruction chosen before it
+  for (int pu = 0; pu < 4; ++pu) {
+    const int pu_x = x + 4 * (pu & 1);
+    const int pu_y = y + 4 * (pu >> 1);
+    const RoughPu& entry = rough_pu(4, pu_x, pu_y);
+    const std::array<int, 3> mpm = state_.most_probable_modes(pu_x, pu_y);
+    const int count = fallback ? 1 : entry.count;
+    CodedBlock best;
+    Cost best_cost;
+    uint64_t best_rd = std::numeric_limits<uint64_t>::max();
+    RegionCopy best_copy;
+    bool last_is_best = false;
+    for (int rank = 0; rank < count; ++rank) {
+      const int mode = entry.modes[rank];
+      CodedBlock block = code_block(kLuma, pu_x, pu_y, 2, mode);
+      const LumaModeSyntax syntax = luma_mode_syntax(mode, mpm);
+      const Cost cost{block.distortion, block.rate + luma_mode_cost(tables_, syntax.prev_flag, syntax.value)};
+      last_is_best = rd(cost) < best_rd;
+      if (last_is_best) {
+        best_rd = rd(cost);
+        best_cost = cost;
+        best = std::move(block);
+        cu.luma_modes[pu] = mode;
+        cu.mode_syntax[pu] = syntax;
+        if (rank + 1 < count) best_copy = state_.save(pu_x, pu_y, 2);
+      }
+    }
+    if (!last_is_best) state_.restore(best_copy);
+    state_.set_luma_mode(pu_x, pu_y, 2, cu.luma_modes[pu]);
+    cu.tree.children[pu].luma_block = int(cu.blocks.size());
+    cu.blocks.push_back(std::move(best));
+    luma += best_cost;
   }
-  rate += chroma_mode_cost(tables_, cu.chroma_index);
 
-  std::vector<const TransformNode*> nodes{&cu.tree};
-  while (!nodes.empty()) {
-    const TransformNode* node = nodes.back();
-    nodes.pop_back();
-    if (split_transform_coded(cu, *node)) rate += tables_.cost[node->split ? kSplitTu1 : kSplitTu0];
-    for (const TransformNode& child : node->children) nodes.push_back(&child);
-  }
-
-  for (const CodedBlock& block : cu.blocks) {
-    rate += block.rate;
-    cu.distortion += block.distortion;
-  }
-  cu.rate = rate;
+  cu.distortion = luma.distortion;
+  cu.rate = luma.rate;
+  code_chroma(cu, fallback);
   return cu;
 }
 
-void PictureEncoder::code_transform_tree(CodingUnit& cu, TransformNode& node) {
-  const int chroma_mode_cu = chroma_mode(cu.chroma_index, cu.luma_modes[0]);
-  if (split_transform_coded(cu, node)) {
-    node.split = search_.split_transform(node.x, node.y, node.log2_size, node.depth);
-  } else {
-    node.split = node.log2_size > kMaxLog2Tb || (cu.part_nxn && node.depth == 0);
-  }
+// Five chroma candidates over the chosen luma tree; the fallback codes the derived mode alone
+void PictureEncoder::code_chroma(CodingUnit& cu, bool fallback) {
+  std::vector<TransformNode*> targets;
+  chroma_targets(cu.tree, targets);
+  std::vector<CodedBlock> best;
+  Cost best_cost;
+  uint64_t best_rd = std::numeric_limits<uint64_t>::max();
+  RegionCopy best_copy;
+  bool last_is_best = false;
 
-  if (node.split) {
-    const int half = 1 << (node.log2_size - 1);
-    for (int i = 0; i < 4; ++i) {
-      TransformNode child;
-      child.x = node.x + (i & 1) * half;
-      child.y = node.y + (i >> 1) * half;
-      child.log2_size = node.log2_size - 1;
-      child.depth = node.depth + 1;
-      node.children.push_back(child);
-    }
-    for (TransformNode& child : node.children) code_transform_tree(cu, child);
-
-    // 4:2:0 chroma of four 4x4 luma blocks is one 4x4 block, coded with the last of them
-    if (node.log2_size == 3) {
-      TransformNode& last = node.children.back();
-      for (int chroma = 0; chroma < 2; ++chroma) {
-        last.chroma_blocks[chroma] = code_block(cu, kCb + chroma, node.x / 2, node.y / 2, 2, chroma_mode_cu);
+  for (int index = fallback ? 4 : 0; index <= 4; ++index) {
+    const int mode = chroma_mode(index, cu.luma_modes[0]);
+    std::vector<CodedBlock> blocks;
+    Cost cost{0, chroma_mode_cost(tables_, index)};
+    for (const TransformNode* node : targets) {
+      // A 4x4 leaf carries the chroma block of its 8x8 parent, whose corner is three blocks back
+      const int luma_x = node->log2_size == 2 ? node->x - 4 : node->x;
+      const int luma_y = node->log2_size == 2 ? node->y - 4 : node->y;
+      const int log2_size = std::max(node->log2_size - 1, 2);
+      for (int component : {kCb, kCr}) {
+        blocks.push_back(code_block(component, luma_x / 2, luma_y / 2, log2_size, mode));
+        cost += Cost{blocks.back().distortion, blocks.back().rate};
       }
     }
-    return;
-  }
-
-  // Leaf
-  const int half_cu = 1 << (cu.log2_size - 1);
-  const int pu = cu.part_nxn ? ((node.y - cu.y) >= half_cu ? 2 : 0) + ((node.x - cu.x) >= half_cu ? 1 : 0) : 0;
-  node.luma_block = code_block(cu, kLuma, node.x, node.y, node.log2_size, cu.luma_modes[pu]);
-  if (node.log2_size > 2) {
-    for (int chroma = 0; chroma < 2; ++chroma) {
-      node.chroma_blocks[chroma] =
-          code_block(cu, kCb + chroma, node.x / 2, node.y / 2, node.log2_size - 1, chroma_mode_cu);
+    last_is_best = rd(cost) < best_rd;
+    if (last_is_best) {
+      best_rd = rd(cost);
+      best_cost = cost;
+      best = std::move(blocks);
+      cu.chroma_index = index;
+      if (index < 4) best_copy = state_.save(cu.x, cu.y, cu.log2_size);
     }
   }
+  if (!last_is_best) state_.restore(best_copy);
+
+  for (size_t target = 0; target < targets.size(); ++target) {
+    for (int chroma = 0; chroma < 2; ++chroma) {
+      targets[target]->chroma_blocks[chroma] = int(cu.blocks.size());
+      cu.blocks.push_back(std::move(best[2 * target + chroma]));
+    }
+  }
+  cu.distortion += best_cost.distortion;
+  cu.rate += best_cost.rate;
 }
 
-int PictureEncoder::qp_prime(int component) const {
-  if (component == kLuma) return quant_qp(cfg_.qp, bit_depth_);
-  const int offset = component == kCb ? cfg_.cb_qp_offset : cfg_.cr_qp_offset;
-  return quant_qp(chroma_qp(cfg_.qp, offset, bit_depth_), bit_depth_);
-}
-
-// Codes one transform block and commits its reconstruction; returns its index in the CU
-int PictureEncoder::code_block(CodingUnit& cu, int component, int x, int y, int log2_size, int mode) {
+// Codes one transform block from the current reconstruction and commits its samples
+CodedBlock PictureEncoder::code_block(int component, int x, int y, int log2_size, int mode) {
   const int size = 1 << log2_size;
-  const bool luma = component == kLuma;
-  const int max_value = (1 << bit_depth_) - 1;
-
-  // Prediction. The picture configuration has no strong smoothing bit, so it is always off.
-  const std::vector<int> refs = filter_references(state_.references(component, x, y, log2_size), log2_size, mode,
-                                                  luma, false, bit_depth_);
-  const std::vector<int> pred = predict_block(refs, log2_size, mode, luma, bit_depth_);
-
-  // Forward path
-  std::vector<int32_t> residual(size_t(size) * size);
+  LaneJob job;
+  job.component = component;
+  job.log2_size = log2_size;
+  job.mode = mode;
+  job.refs = state_.references(component, x, y, log2_size);
+  job.qp = cfg_.qp;
+  job.bit_depth = bit_depth_;
+  job.chroma_offset = component == kCr ? cfg_.cr_qp_offset : cfg_.cb_qp_offset;
+  job.strong_smooth = cfg_.strong_smooth;
+  job.original.resize(size_t(size) * size);
   for (int row = 0; row < size; ++row) {
     for (int column = 0; column < size; ++column) {
-      residual[row * size + column] = source_.sample(component, x + column, y + row) - pred[row * size + column];
+      job.original[row * size + column] = source_.sample(component, x + column, y + row);
     }
   }
-  const bool dst = luma && log2_size == 2;
+
+  LaneResult result = code_lane_job(job, tables_);
+  state_.write_block(component, x, y, log2_size, result.recon);
   CodedBlock block;
   block.component = component;
   block.x = x;
   block.y = y;
   block.log2_size = log2_size;
-  block.levels = quantize_block(forward_transform(residual, log2_size, dst, bit_depth_), qp_prime(component),
-                                log2_size, bit_depth_);
-  for (int16_t level : block.levels) block.cbf = block.cbf || level != 0;
-
-  // Reconstruction
-  std::vector<int> recon(pred);
-  if (block.cbf) {
-    const std::vector<int32_t> decoded = inverse_transform(
-        dequantize_block(block.levels, qp_prime(component), log2_size, bit_depth_), log2_size, dst, bit_depth_);
-    for (size_t i = 0; i < recon.size(); ++i) recon[i] = clip3(0, max_value, pred[i] + decoded[i]);
-  }
-  for (int row = 0; row < size; ++row) {
-    for (int column = 0; column < size; ++column) {
-      const int64_t error = source_.sample(component, x + column, y + row) - recon[row * size + column];
-      block.distortion += uint64_t(error * error);
-    }
-  }
-  block.rate = block_cost(tables_, luma, block.levels);
-  state_.write_block(component, x, y, log2_size, recon);
-
-  cu.blocks.push_back(std::move(block));
-  return int(cu.blocks.size()) - 1;
+  block.levels = std::move(result.levels);
+  block.cbf = result.cbf;
+  block.distortion = result.sse;
+  block.rate = result.rate;
+  return block;
 }
 
 void PictureEncoder::emit_cu(const CodingUnit& cu, std::vector<uint64_t>& beats) const {
@@ -374,15 +613,23 @@ void check_config(const PicConfig& cfg, int tag) {
     throw std::invalid_argument("picture size the model cannot code");
   }
   if (cfg.qp < 0 || cfg.qp > 51 || tag < 0 || tag > 15) throw std::invalid_argument("QP or tag out of range");
+  if (cfg.depth_min < 0 || cfg.depth_min > cfg.depth_max || cfg.depth_max > 4) {
+    throw std::invalid_argument("depth range out of order");
+  }
+  for (int depth = 0; depth < kNumPuDepths; ++depth) {
+    const int most = depth == 0 || depth == 4 ? 2 : 3;
+    if (cfg.rmd_cap[depth] < 1 || cfg.rmd_cap[depth] > 10 || cfg.rdo_count[depth] < 1 || cfg.rdo_count[depth] > most) {
+      throw std::invalid_argument("list length out of range");
+    }
+  }
 }
 
 }  // namespace
 
-std::vector<CtuPackets> encode_picture(const PicConfig& cfg, const Tables& tables, const MemRead& mem, int tag,
-                                       SearchPolicy& search) {
+std::vector<CtuPackets> encode_picture(const PicConfig& cfg, const Tables& tables, const MemRead& mem, int tag) {
   check_config(cfg, tag);
   const SourcePicture source = load_source(cfg, mem);
-  PictureEncoder encoder(cfg, tables, source, tag, search);
+  PictureEncoder encoder(cfg, tables, source, tag);
 
   const int ctus_wide = int(cfg.width + kCtuSize - 1) / kCtuSize;
   const int ctus_high = int(cfg.height + kCtuSize - 1) / kCtuSize;
@@ -394,11 +641,6 @@ std::vector<CtuPackets> encode_picture(const PicConfig& cfg, const Tables& table
     }
   }
   return ctus;
-}
-
-std::vector<CtuPackets> encode_picture(const PicConfig& cfg, const Tables& tables, const MemRead& mem, int tag) {
-  CurrentSearch search;
-  return encode_picture(cfg, tables, mem, tag, search);
 }
 
 uint64_t picture_cost(const std::vector<CtuPackets>& ctus, const PicConfig& cfg, const Tables& tables) {

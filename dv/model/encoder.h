@@ -1,38 +1,15 @@
-// Coding decisions the encoder takes from its search
+// Nominal cycle costs of the encoder's walk
 #pragma once
 
-#include <array>
-#include <vector>
-
-#include "common.h"
-#include "tpz_model.h"
+#include <cstdint>
 
 namespace tpz {
 
-struct CuChoice {
-  bool part_nxn = false;
-  std::array<int, 4> luma_modes = {kModeDc, kModeDc, kModeDc, kModeDc};
-  int chroma_index = 4;
-};
+// Chain cost c of one dependent block of log2 size 2 to 5
+uint32_t chain_cycles(int log2_size);
+uint32_t interleaved_cycles(uint32_t chain_length, uint32_t chains, int log2_size);
 
-// Each question is asked only where the syntax codes the answer; inferred splits are never asked
-class SearchPolicy {
- public:
-  virtual ~SearchPolicy() = default;
-  virtual bool split_cu(int x, int y, int log2_size) = 0;
-  virtual CuChoice choose_cu(int x, int y, int log2_size) = 0;
-  virtual bool split_transform(int x, int y, int log2_size, int depth) = 0;
-};
-
-// 16x16 CUs, luma DC, chroma DM and one transform block per CU
-class CurrentSearch : public SearchPolicy {
- public:
-  bool split_cu(int, int, int log2_size) override { return log2_size > 4; }
-  CuChoice choose_cu(int, int, int) override { return CuChoice{}; }
-  bool split_transform(int, int, int, int) override { return false; }
-};
-
-std::vector<CtuPackets> encode_picture(const PicConfig& cfg, const Tables& tables, const MemRead& mem, int tag,
-                                       SearchPolicy& search);
+// Added for every decision
+constexpr uint32_t kDecisionCycles = 4;
 
 }  // namespace tpz

@@ -19,7 +19,7 @@ uint64_t pack_header(const HeaderRecord& record) {
   return field(kRecordHeader, 60, 4) | field(record.pic_id, 44, 16) | field(record.ctu_x, 38, 6) |
          field(record.ctu_y, 32, 6) | field(record.qp, 26, 6) | field(record.tag, 22, 4) |
          field(record.first, 21, 1) | field(record.last, 20, 1) | field(record.bd10, 19, 1) |
-         field(uint64_t(record.cb_qp_offset), 14, 5) | field(uint64_t(record.cr_qp_offset), 9, 5);
+         field(uint64_t(record.cb_qp_offset), 14, 5) | field(uint64_t(record.cr_qp_offset), 9, 5) | field(record.strong_smooth, 8, 1);
 }
 
 HeaderRecord unpack_header(uint64_t data) {
@@ -34,6 +34,7 @@ HeaderRecord unpack_header(uint64_t data) {
   record.bd10 = bit(data, 19);
   record.cb_qp_offset = int(bits(data, 14, 5) ^ 16) - 16;
   record.cr_qp_offset = int(bits(data, 9, 5) ^ 16) - 16;
+  record.strong_smooth = bit(data, 8);
   return record;
 }
 
@@ -104,6 +105,11 @@ ResidualRecord unpack_residual(uint64_t data) {
   record.x4 = int(bits(data, 51, 4));
   record.y4 = int(bits(data, 47, 4));
   return record;
+}
+
+uint64_t pack_stats(uint32_t nominal_count, bool guard_split_reached, bool guard_fallback_reached) {
+  return field(kRecordStats, 60, 4) | field(std::min(nominal_count, 65535u), 44, 16) | field(guard_split_reached, 43, 1) |
+         field(guard_fallback_reached, 42, 1);
 }
 
 uint64_t pack_trailer(uint64_t distortion, uint32_t rate) {

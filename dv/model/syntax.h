@@ -10,7 +10,8 @@
 
 namespace tpz {
 
-enum RecordType { kRecordHeader = 0x1, kRecordCu = 0x2, kRecordTt = 0x3, kRecordResidual = 0x4, kRecordTrailer = 0xF };
+enum RecordType { kRecordHeader = 0x1, kRecordCu = 0x2, kRecordTt = 0x3, kRecordResidual = 0x4, kRecordStats = 0x5,
+                  kRecordTrailer = 0xF };
 
 inline int record_type(uint64_t data) { return int(data >> 60); }
 
@@ -25,6 +26,7 @@ struct HeaderRecord {
   bool bd10 = false;
   int cb_qp_offset = 0;
   int cr_qp_offset = 0;
+  bool strong_smooth = false;
 };
 
 struct PuField {
@@ -72,6 +74,7 @@ uint64_t pack_tt(const TtRecord& record);
 TtRecord unpack_tt(uint64_t data);
 uint64_t pack_residual(const ResidualRecord& record);
 ResidualRecord unpack_residual(uint64_t data);
+uint64_t pack_stats(uint32_t nominal_count, bool guard_split_reached, bool guard_fallback_reached);
 uint64_t pack_trailer(uint64_t distortion, uint32_t rate);
 
 // Four 16-bit levels a beat in raster order

@@ -1,6 +1,7 @@
 // Tupiza-IMD transaction-level reference model
 #pragma once
 
+#include <array>
 #include <cstdint>
 #include <functional>
 #include <vector>
@@ -17,6 +18,16 @@ struct PicConfig {
   int cb_qp_offset, cr_qp_offset;
   uint64_t base_y, base_cb, base_cr;
   uint32_t stride_y, stride_c;
+
+  // Search settings at their reset values
+  int depth_min = 0;
+  int depth_max = 4;
+  bool tu_split = true;
+  bool strong_smooth = false;
+  std::array<int, 5> rmd_cap = {10, 10, 10, 10, 10};
+  std::array<int, 5> rdo_count = {2, 3, 3, 3, 2};
+  uint32_t guard_split = 2400;
+  uint32_t guard_fallback = 2700;
 };
 
 struct Tables {
@@ -37,6 +48,11 @@ struct CtuPackets {
   std::vector<Beat> syn, rec;
   uint64_t distortion;
   uint32_t rate;
+
+  // Statistics beat
+  uint32_t nominal_count;
+  bool guard_split_reached;
+  bool guard_fallback_reached;
 };
 
 using MemRead = std::function<uint8_t(uint64_t addr)>;

@@ -1,6 +1,7 @@
 // Forward and inverse DCT and DST
 #include "transform.h"
 
+#include <algorithm>
 #include <array>
 #include <stdexcept>
 
@@ -53,13 +54,23 @@ void check_size(int log2_size, bool dst) {
 
 int64_t round_shift(int64_t value, int shift) { return (value + (int64_t(1) << (shift - 1))) >> shift; }
 
-std::vector<int> matrix(int log2_size, bool dst) {
-  const int size = 1 << log2_size;
-  std::vector<int> entries(size_t(size) * size);
-  for (int row = 0; row < size; ++row) {
-    for (int column = 0; column < size; ++column) entries[row * size + column] = transform_coefficient(log2_size, dst, row, column);
-  }
-  return entries;
+// Matrices of every size, built once
+const std::vector<int32_t>& matrix(int log2_size, bool dst) {
+  static const std::array<std::vector<int32_t>, 5> matrices = [] {
+    std::array<std::vector<int32_t>, 5> built;
+    for (int index = 0; index < 5; ++index) {
+      const int log2 = index == 4 ? 2 : index + 2;
+      const int size = 1 << log2;
+      built[index].resize(size_t(size) * size);
+      for (int row = 0; row < size; ++row) {
+        for (int column = 0; column < size; ++column) {
+          built[index][row * size + column] = transform_coefficient(log2, index == 4, row, column);
+        }
+      }
+    }
+    return built;
+  }();
+  return matrices[dst ? 4 : log2_size - 2];
 }
 
 }  // namespace
@@ -69,32 +80,38 @@ int transform_coefficient(int log2_size, bool dst, int row, int column) {
   return dct32().entry[row << (kMaxLog2Tb - log2_size)][column];
 }
 
+// Sums stay within 32 bits: at most 32 * 90 * 46,000 in the forward columns and 32 * 90 * 32,768 in the inverse
 std::vector<int32_t> forward_transform(const std::vector<int32_t>& residual, int log2_size, bool dst,
                                        int bit_depth) {
   check_size(log2_size, dst);
   const int size = 1 << log2_size;
   const int shift1 = log2_size + bit_depth - 9;
   const int shift2 = log2_size + 6;
-  const std::vector<int> m = matrix(log2_size, dst);
-  std::vector<int64_t> rows(size_t(size) * size);
+  const std::vector<int32_t>& m = matrix(log2_size, dst);
+  std::vector<int32_t> rows(size_t(size) * size);
   std::vector<int32_t> coefficients(size_t(size) * size);
 
   // Rows
   for (int y = 0; y < size; ++y) {
+    const int32_t* line = &residual[y * size];
     for (int u = 0; u < size; ++u) {
-      int64_t sum = 0;
-      for (int k = 0; k < size; ++k) sum += int64_t(m[u * size + k]) * residual[y * size + k];
-      rows[y * size + u] = round_shift(sum, shift1);
+      const int32_t* basis = &m[u * size];
+      int32_t sum = 0;
+      for (int k = 0; k < size; ++k) sum += basis[k] * line[k];
+      rows[y * size + u] = int32_t(round_shift(sum, shift1));
     }
   }
 
   // Columns
-  for (int u = 0; u < size; ++u) {
-    for (int v = 0; v < size; ++v) {
-      int64_t sum = 0;
-      for (int k = 0; k < size; ++k) sum += m[v * size + k] * rows[k * size + u];
-      coefficients[v * size + u] = int32_t(round_shift(sum, shift2));
+  std::vector<int32_t> sums(size);
+  for (int v = 0; v < size; ++v) {
+    std::fill(sums.begin(), sums.end(), 0);
+    for (int k = 0; k < size; ++k) {
+      const int32_t weight = m[v * size + k];
+      const int32_t* line = &rows[k * size];
+      for (int u = 0; u < size; ++u) sums[u] += weight * line[u];
     }
+    for (int u = 0; u < size; ++u) coefficients[v * size + u] = int32_t(round_shift(sums[u], shift2));
   }
   return coefficients;
 }
@@ -104,26 +121,33 @@ std::vector<int32_t> inverse_transform(const std::vector<int32_t>& coefficients,
   check_size(log2_size, dst);
   const int size = 1 << log2_size;
   const int shift2 = 20 - bit_depth;
-  const std::vector<int> m = matrix(log2_size, dst);
-  std::vector<int64_t> columns(size_t(size) * size);
+  const std::vector<int32_t>& m = matrix(log2_size, dst);
+  std::vector<int32_t> columns(size_t(size) * size, 0);
   std::vector<int32_t> residual(size_t(size) * size);
 
-  // Columns, clipped to 16 bits
-  for (int u = 0; u < size; ++u) {
+  // Columns, skipping rows of zero coefficients, clipped to 16 bits
+  for (int v = 0; v < size; ++v) {
+    const int32_t* line = &coefficients[v * size];
+    if (std::all_of(line, line + size, [](int32_t value) { return value == 0; })) continue;
     for (int y = 0; y < size; ++y) {
-      int64_t sum = 0;
-      for (int v = 0; v < size; ++v) sum += int64_t(m[v * size + y]) * coefficients[v * size + u];
-      columns[y * size + u] = clip3(int64_t(kLevelMin), int64_t(kLevelMax), round_shift(sum, 7));
+      const int32_t weight = m[v * size + y];
+      int32_t* target = &columns[y * size];
+      for (int u = 0; u < size; ++u) target[u] += weight * line[u];
     }
   }
+  for (int32_t& value : columns) value = int32_t(clip3(int64_t(kLevelMin), int64_t(kLevelMax), round_shift(value, 7)));
 
   // Rows
+  std::vector<int32_t> sums(size);
   for (int y = 0; y < size; ++y) {
-    for (int x = 0; x < size; ++x) {
-      int64_t sum = 0;
-      for (int u = 0; u < size; ++u) sum += m[u * size + x] * columns[y * size + u];
-      residual[y * size + x] = int32_t(round_shift(sum, shift2));
+    std::fill(sums.begin(), sums.end(), 0);
+    for (int u = 0; u < size; ++u) {
+      const int32_t weight = columns[y * size + u];
+      if (weight == 0) continue;
+      const int32_t* basis = &m[u * size];
+      for (int x = 0; x < size; ++x) sums[x] += weight * basis[x];
     }
+    for (int x = 0; x < size; ++x) residual[y * size + x] = int32_t(round_shift(sums[x], shift2));
   }
   return residual;
 }

@@ -2,6 +2,8 @@
 #include <cmath>
 #include <cstdio>
 #include <cstdlib>
+#include <functional>
+#include <memory>
 #include <stdexcept>
 #include <string>
 #include <vector>
@@ -14,6 +16,7 @@
 #include "syntax.h"
 #include "tpz_model.h"
 #include "transform.h"
+#include "units.h"
 
 using namespace tpz;
 
@@ -334,25 +337,27 @@ struct Layout {
 
 enum Pattern { kFlatMid, kFlat, kGradient, kNoise };
 
-// File word of a sample: 8 bits for planar, the P010 word otherwise
-unsigned file_word(Pattern pattern, int component, int x, int y, bool planar8, Lcg& random) {
-  int value = 0;
-  switch (pattern) {
-    case kFlatMid:
-      value = 512;
-      break;
-    case kFlat:
-      value = 700 - 100 * component;
-      break;
-    case kGradient:
-      value = (component == kLuma ? 3 * x + 5 * y : 200 + 7 * x - 4 * y * component) & 1023;
-      break;
-    case kNoise:
-      value = random.range(0, 1023);
-      break;
-  }
-  return planar8 ? unsigned(value >> 2) : unsigned(value << 6);
+// Ten-bit value of a sample, stored as 8 bits for planar and as the P010 word otherwise
+using SampleValue = std::function<int(int component, int x, int y)>;
+
+SampleValue pattern_values(Pattern pattern, uint32_t seed) {
+  auto random = std::make_shared<Lcg>(seed);
+  return [pattern, random](int component, int x, int y) {
+    switch (pattern) {
+      case kFlatMid:
+        return 512;
+      case kFlat:
+        return 700 - 100 * component;
+      case kGradient:
+        return (component == kLuma ? 3 * x + 5 * y : 200 + 7 * x - 4 * y * component) & 1023;
+      case kNoise:
+        break;
+    }
+    return random->range(0, 1023);
+  };
 }
+
+unsigned file_word(int value, bool planar8) { return planar8 ? unsigned(value >> 2) : unsigned(value << 6); }
 
 int convert(unsigned word, bool planar8, bool bd10) {
   if (planar8) return bd10 ? int(word << 2) : int(word);
@@ -365,7 +370,7 @@ struct Memory {
   std::array<Plane, 3> expected;  // converted source
 };
 
-Memory build_memory(const Layout& layout, Pattern pattern, PicConfig& cfg) {
+Memory build_memory(const Layout& layout, const SampleValue& value, PicConfig& cfg) {
   const uint32_t width = layout.width;
   const uint32_t height = layout.height;
   cfg.width = width;
@@ -383,8 +388,6 @@ Memory build_memory(const Layout& layout, Pattern pattern, PicConfig& cfg) {
   memory.bytes.assign(cfg.base_cr + uint64_t(cfg.stride_c) * height / 2 + 0x1000, 0xA5);
   memory.expected = {Plane(int(width), int(height)), Plane(int(width / 2), int(height / 2)),
                      Plane(int(width / 2), int(height / 2))};
-  Lcg random(uint32_t(pattern * 977 + width + height + layout.planar8 * 3));
-
   auto store = [&](uint64_t address, unsigned word) {
     memory.bytes[address] = uint8_t(word);
     if (!layout.planar8) memory.bytes[address + 1] = uint8_t(word >> 8);
@@ -393,7 +396,7 @@ Memory build_memory(const Layout& layout, Pattern pattern, PicConfig& cfg) {
     Plane& plane = memory.expected[component];
     for (int y = 0; y < plane.height; ++y) {
       for (int x = 0; x < plane.width; ++x) {
-        const unsigned word = file_word(pattern, component, x, y, layout.planar8, random);
+        const unsigned word = file_word(value(component, x, y), layout.planar8);
         plane.at(x, y) = uint16_t(convert(word, layout.planar8, layout.bd10));
         uint64_t address = 0;
         if (component == kLuma) {
@@ -408,6 +411,11 @@ Memory build_memory(const Layout& layout, Pattern pattern, PicConfig& cfg) {
     }
   }
   return memory;
+}
+
+Memory build_memory(const Layout& layout, Pattern pattern, PicConfig& cfg) {
+  return build_memory(layout, pattern_values(pattern, uint32_t(pattern * 977 + layout.width + layout.height + layout.planar8 * 3)),
+                      cfg);
 }
 
 bool same_beats(const std::vector<Beat>& a, const std::vector<Beat>& b) {
@@ -439,6 +447,12 @@ std::string check_packets(const std::vector<CtuPackets>& ctus, const PicConfig& 
     }
     if (ctu.rec.front().data != ctu.syn.front().data) return "reconstruction header";
 
+    const uint64_t stats = ctu.syn[ctu.syn.size() - 2].data;
+    if (record_type(stats) != kRecordStats || ((stats >> 44) & 0xFFFF) != std::min(ctu.nominal_count, 65535u) ||
+        ((stats >> 43) & 1) != ctu.guard_split_reached || ((stats >> 42) & 1) != ctu.guard_fallback_reached ||
+        (stats & ((uint64_t(1) << 42) - 1)) != 0) {
+      return "statistics of CTU " + std::to_string(index);
+    }
     const uint64_t trailer = ctu.syn.back().data;
     if (record_type(trailer) != kRecordTrailer || ((trailer >> 24) & ((uint64_t(1) << 36) - 1)) != ctu.distortion ||
         (trailer & 0xFFFFFF) != ctu.rate) {
@@ -474,42 +488,12 @@ std::string check_packets(const std::vector<CtuPackets>& ctus, const PicConfig& 
   return "";
 }
 
-// Rate of a CTU whose blocks are all zero with the default tables: 16 per split flag and per CU
-// 8 + 32 (DC as mpm_idx 1) + 8 (DM) + 16 (split_transform_flag) + 8 + 8 + 8 (coded block flags)
-uint32_t flat_ctu_rate(const PicConfig& cfg, int cx, int cy) {
-  uint32_t rate = 0;
-  auto inside = [&](int x, int y, int size) { return x + size <= int(cfg.width) && y + size <= int(cfg.height); };
-  if (inside(64 * cx, 64 * cy, 64)) rate += 16;
-  for (int quadrant = 0; quadrant < 4; ++quadrant) {
-    const int x32 = 64 * cx + 32 * (quadrant & 1);
-    const int y32 = 64 * cy + 32 * (quadrant >> 1);
-    if (inside(x32, y32, 32)) rate += 16;
-    for (int i = 0; i < 4; ++i) {
-      if (inside(x32 + 16 * (i & 1), y32 + 16 * (i >> 1), 16)) rate += 16 + 88;
-    }
-  }
-  return rate;
-}
+// A mid-grey CTU inside the picture is one 64x64 CU with planar luma, DM chroma and no residual. It costs
+// SPLIT_CU0 16, planar as mpm_idx 0 8 + 16, four 32x32 blocks with SPLIT_TU0 and CBF_LUMA0 4 * 24,
+// CHROMA_DM 8 and eight chroma blocks with CBF_CHROMA0 8 * 8.
+constexpr uint32_t kFlatCtuRate = 16 + 24 + 96 + 8 + 64;
 
-// Random decisions reach the parts of the syntax the current search never uses
-class RandomSearch : public SearchPolicy {
- public:
-  explicit RandomSearch(uint32_t seed) : random_(seed) {}
-  bool split_cu(int, int, int) override { return random_.range(0, 1) == 1; }
-  CuChoice choose_cu(int, int, int log2_size) override {
-    CuChoice choice;
-    choice.part_nxn = log2_size == 3 && random_.range(0, 1) == 1;
-    for (int& mode : choice.luma_modes) mode = random_.range(0, 34);
-    choice.chroma_index = random_.range(0, 4);
-    return choice;
-  }
-  bool split_transform(int, int, int, int) override { return random_.range(0, 4) < 2; }
-
- private:
-  Lcg random_;
-};
-
-void test_picture(const Layout& layout, Pattern pattern, int qp, SearchPolicy* search = nullptr) {
+void test_picture(const Layout& layout, Pattern pattern, int qp) {
   PicConfig cfg{};
   cfg.pic_id = uint16_t(0x1234 + qp);
   cfg.bank = 1;
@@ -521,8 +505,7 @@ void test_picture(const Layout& layout, Pattern pattern, int qp, SearchPolicy* s
   const int tag = 9;
   const std::string name = std::to_string(layout.width) + "x" + std::to_string(layout.height) +
                            (layout.planar8 ? " planar" : " P010") + (layout.bd10 ? " 10-bit" : " 8-bit") +
-                           " pattern " + std::to_string(int(pattern)) + " QP " + std::to_string(qp) +
-                           (search ? " random search" : "");
+                           " pattern " + std::to_string(int(pattern)) + " QP " + std::to_string(qp);
 
   bool outside = false;
   const MemRead mem = [&](uint64_t address) -> uint8_t {
@@ -535,7 +518,7 @@ void test_picture(const Layout& layout, Pattern pattern, int qp, SearchPolicy* s
 
   std::vector<CtuPackets> ctus;
   try {
-    ctus = search ? encode_picture(cfg, tables, mem, tag, *search) : encode_picture(cfg, tables, mem, tag);
+    ctus = encode_picture(cfg, tables, mem, tag);
   } catch (const std::exception& error) {
     check(false, name + ": encode threw " + error.what());
     return;
@@ -558,10 +541,11 @@ void test_picture(const Layout& layout, Pattern pattern, int qp, SearchPolicy* s
   }
   check(decoded, name + ": decode path equals reconstruction");
 
-  if (pattern == kFlatMid && !search) {
+  if (pattern == kFlatMid) {
     bool ok = true;
     for (const CtuPackets& ctu : ctus) {
-      ok = ok && ctu.distortion == 0 && ctu.rate == flat_ctu_rate(cfg, ctu.cx, ctu.cy);
+      const bool inside = 64 * ctu.cx + 64 <= int(cfg.width) && 64 * ctu.cy + 64 <= int(cfg.height);
+      ok = ok && ctu.distortion == 0 && (!inside || ctu.rate == kFlatCtuRate);
     }
     check(ok, name + ": mid-grey CTUs cost only their mode and flag bits");
   }
@@ -621,6 +605,331 @@ void test_decoder_faults() {
   check(throws(extra_flag), "wrong split flag count throws");
 }
 
+
+// Search rules
+
+// Records of one syntax packet
+struct PacketRecords {
+  std::vector<CuRecord> cus;
+  std::vector<TtRecord> nodes;
+};
+
+PacketRecords parse_records(const std::vector<Beat>& packet) {
+  PacketRecords records;
+  for (size_t i = 0; i < packet.size(); ++i) {
+    const uint64_t data = packet[i].data;
+    if (record_type(data) == kRecordCu) records.cus.push_back(unpack_cu(data));
+    if (record_type(data) == kRecordTt) records.nodes.push_back(unpack_tt(data));
+    if (record_type(data) == kRecordResidual) i += size_t(1) << (2 * unpack_residual(data).log2_size - 2);
+  }
+  return records;
+}
+
+struct Encoded {
+  Memory memory;
+  std::vector<CtuPackets> ctus;
+  bool decoded = false;
+};
+
+Encoded encode_and_decode(PicConfig& cfg, const Layout& layout, const SampleValue& value,
+                          const Tables& tables = Tables::defaults()) {
+  Encoded result;
+  result.memory = build_memory(layout, value, cfg);
+  const Memory& memory = result.memory;
+  const MemRead mem = [&](uint64_t address) { return memory.bytes.at(address); };
+  result.ctus = encode_picture(cfg, tables, mem, 2);
+  std::vector<std::vector<Beat>> syntax;
+  for (const CtuPackets& ctu : result.ctus) syntax.push_back(ctu.syn);
+  const std::vector<std::vector<Beat>> recon = decode_picture(cfg.width, cfg.height, syntax);
+  result.decoded = recon.size() == result.ctus.size();
+  for (size_t i = 0; result.decoded && i < recon.size(); ++i) result.decoded = same_beats(recon[i], result.ctus[i].rec);
+  return result;
+}
+
+void test_reset_settings() {
+  const PicConfig cfg{};
+  const uint32_t search = 0x140;
+  const uint32_t rmd_cap = 0xAAAAA;
+  const uint32_t rdo_count = 0x2FE;
+  const uint32_t guard = 0x0A8C0960;
+  bool ok = cfg.depth_min == int(search & 7) && cfg.depth_max == int((search >> 4) & 7) &&
+            cfg.tu_split == bool((search >> 8) & 1) && cfg.strong_smooth == bool((search >> 9) & 1) &&
+            cfg.guard_split == (guard & 0xFFFF) && cfg.guard_fallback == guard >> 16;
+  for (int depth = 0; depth < 5; ++depth) {
+    ok = ok && cfg.rmd_cap[depth] == int((rmd_cap >> (4 * depth)) & 15) &&
+         cfg.rdo_count[depth] == int((rdo_count >> (2 * depth)) & 3);
+  }
+  check(ok, "search settings default to the register reset values");
+}
+
+void test_rough_lists() {
+  // With parent modes 2 and 34, 2 - 1 wraps to 34 and 34 + 1 to 2
+  check(rough_list(10, {2, 34}, {}) == std::vector<int>{2, 34, 0, 1, 3, 33, 4, 32, 10, 26}, "rough list wraps at 2 and 34");
+  check(rough_list(10, {2, 34}, {18, 5}) == std::vector<int>{2, 34, 0, 1, 3, 33, 4, 32, 18, 5},
+        "rough list takes neighbour modes after the parent's");
+  check(rough_list(8, {33}, {}) == std::vector<int>{33, 0, 1, 32, 34, 31, 2, 10}, "rough list of a parent with one mode");
+  check(rough_list(10, {0, 1}, {26, 0}) == std::vector<int>{0, 1, 26, 10, 2, 18, 34, 6, 14, 22},
+        "planar and DC have no angular neighbours");
+  check(rough_list(3, {}, {26}) == std::vector<int>{0, 1, 10} && rough_list(10, {}, {}).back() == 22,
+        "seed list when the parent was not searched");
+  check(pu_index(0, 0, 0) == 0 && pu_index(1, 32, 0) == 2 && pu_index(2, 16, 16) == 8 && pu_index(3, 56, 56) == 84 &&
+            pu_index(4, 8, 0) == 89 && pu_index(4, 60, 60) == 340,
+        "candidate store indices");
+}
+
+// Every mode predicts mid-grey here, so Jrmd is the mode cost alone. At QP 27 and 10 bits lambda_rmd is
+// 1093 << 2, so planar as mpm_idx 0 costs (4372 * 24) >> 12 = 25, DC and 26 (4372 * 40) >> 12 = 42 and
+// the rest (4372 * 104) >> 12 = 111.
+void test_rough_flat_tie() {
+  PicConfig cfg{};
+  cfg.qp = 27;
+  cfg.bd10 = true;
+  cfg.width = 64;
+  cfg.height = 64;
+  Plane luma(64, 64);
+  std::fill(luma.samples.begin(), luma.samples.end(), uint16_t(512));
+  const std::vector<RoughCtu> ctus = rough_search_picture(cfg, Tables::defaults(), luma);
+  const RoughPu& top = ctus[0].pus[0];
+  std::vector<int> order;
+  std::vector<uint64_t> costs;
+  for (const RoughCandidate& candidate : top.ranked) {
+    order.push_back(candidate.mode);
+    costs.push_back(candidate.cost);
+  }
+  check(order == std::vector<int>{0, 1, 26, 2, 6, 10, 14, 18, 22, 34}, "flat ties resolve by mode number");
+  check(costs[0] == 25 && costs[1] == 42 && costs[2] == 42 && costs[3] == 111 && costs[9] == 111,
+        "flat rough costs are the mode costs");
+  check(top.count == 2 && top.modes[0] == 0 && top.modes[1] == 1 && top.best_count == 2,
+        "64x64 store entry keeps RDO_COUNT[0] modes");
+  const RoughPu& right = ctus[0].pus[2];
+  check(right.searched && right.count == 3 && right.modes[0] == 0 && right.modes[1] == 1 && right.modes[2] == 26,
+        "32x32 store entry keeps RDO_COUNT[1] modes");
+
+  int searched = 0;
+  for (const RoughPu& pu : ctus[0].pus) searched += pu.searched ? 1 : 0;
+  check(searched == 341, "every PU is searched at the reset settings");
+  cfg.depth_min = 1;
+  cfg.depth_max = 2;
+  const RoughCtu narrow = rough_search_picture(cfg, Tables::defaults(), luma)[0];
+  bool ok = !narrow.pus[0].searched;
+  for (int index = 1; index < kNumPus; ++index) ok = ok && narrow.pus[index].searched == (index < 21);
+  check(ok && narrow.pus[1].ranked.size() == 10 && narrow.pus[1].ranked[0].mode == 0,
+        "depth range limits the searched PUs and a root without parent takes the seed list");
+}
+
+// An 8x8 bump of 100 over mid-grey at 10 bits adds (64 * 100 + 2) >> 2 = 1600 to a full 8x8 SATD, and a
+// 4x4 PU inside it (16 * 100 + 1) >> 1 = 800
+void test_half_satd() {
+  PicConfig cfg{};
+  cfg.qp = 27;
+  cfg.bd10 = true;
+  cfg.width = 64;
+  cfg.height = 64;
+  for (int bump_x : {0, 8}) {
+    Plane luma(64, 64);
+    for (int y = 0; y < 64; ++y) {
+      for (int x = 0; x < 64; ++x) luma.at(x, y) = uint16_t(x >= bump_x && x < bump_x + 8 && y < 8 ? 612 : 512);
+    }
+    const RoughCtu ctu = rough_search_picture(cfg, Tables::defaults(), luma)[0];
+    const uint64_t masked = bump_x == 0 ? 1600 : 0;
+    const std::string where = bump_x == 0 ? "even" : "odd";
+    check(ctu.pus[0].ranked[0].mode == 0 && ctu.pus[0].ranked[0].cost == masked + 25,
+          "64x64 half SATD, bump in an " + where + " block");
+    check(ctu.pus[1].ranked[0].mode == 0 && ctu.pus[1].ranked[0].cost == masked + 25,
+          "32x32 half SATD, bump in an " + where + " block");
+    check(ctu.pus[5].ranked[0].cost == 1600 + 25, "16x16 full SATD, bump in an " + where + " block");
+    if (bump_x == 8) check(ctu.pus[89].ranked[0].mode == 0 && ctu.pus[89].ranked[0].cost == 800 + 25, "4x4 SATD");
+  }
+}
+
+struct NominalCase {
+  const char* name;
+  int depth_min;
+  int depth_max;
+  uint32_t guard_split;
+  uint32_t guard_fallback;
+  uint32_t nominal;
+  bool split_reached;
+  bool fallback_reached;
+};
+
+// Counts worked from the chain costs c(2..5) = 9, 30, 66, 212, the beat counts 1, 4, 16, 64 and H = 4 on a
+// mid-grey CTU, with interleaved chains costing m * max(c, k * b)
+void test_nominal_count() {
+  const NominalCase cases[] = {
+      // 64x64 adds 4 * max(212, 264) + 4 and 16 * max(30, 20) + 4, reaching 1544. The first 32x32 adds
+      // 268 + 124, its first 16x16 124 + 40 and four 8x8 CUs of 34 + 13 + 52 + 13, the last entered at 2436
+      // past the split guard; with the decision 2552. The next 16x16 adds 70 + 34, its first 8x8 112, and
+      // its other three take the fallback at 34 + 13 each: 2913 with the decision. The last two 16x16 CUs
+      // fall back at 70 + 34, the 32x32 decision adds 4, three 32x32 fallbacks 216 + 70 each, and the 64x64
+      // decision 4.
+      {"reset settings", 0, 4, 2400, 2700, 2913 + 2 * 104 + 4 + 3 * 286 + 4, true, true},
+      // Sixteen 16x16 CUs of max(66, 120) + 4 and 4 * max(9, 5) + 4
+      {"16x16 only", 2, 2, 65535, 65535, 16 * (124 + 40), false, false},
+      // Sixty-four NxN CUs of 4 * (9 + 4) and 9 + 4
+      {"NxN only", 4, 4, 65535, 65535, 64 * 65, false, false},
+      // 8x8 CUs with both hypotheses and no transform split, 30 + 4 and 9 + 4, then NxN 52 and 13
+      {"8x8 and NxN", 3, 4, 65535, 65535, 64 * 112, false, false},
+      // Fallback at once, 4 * 212 + 4 and 4 * 66 + 4
+      {"fallback at once", 0, 4, 2400, 0, 852 + 268, false, true},
+      // Four 32x32 CUs without transform split, 212 + 4 and max(66, 80) + 4
+      {"no transform split", 1, 1, 0, 65535, 4 * (216 + 84), true, false},
+  };
+  for (const NominalCase& test : cases) {
+    PicConfig cfg{};
+    cfg.qp = 32;
+    cfg.depth_min = test.depth_min;
+    cfg.depth_max = test.depth_max;
+    cfg.guard_split = test.guard_split;
+    cfg.guard_fallback = test.guard_fallback;
+    const Encoded encoded = encode_and_decode(cfg, {64, 64, false, true}, pattern_values(kFlatMid, 0));
+    const CtuPackets& ctu = encoded.ctus[0];
+    check(ctu.nominal_count == test.nominal && ctu.guard_split_reached == test.split_reached &&
+              ctu.guard_fallback_reached == test.fallback_reached,
+          std::string("nominal count, ") + test.name);
+    check(encoded.decoded, std::string("decode path, ") + test.name);
+  }
+}
+
+// Sixteen 16x16 CUs on noise. CUs 0 and 1 cost 124 + 40 each, CU 2 meets the split guard and CU 3 enters
+// below the fallback guard, each costing 70 + 34, and the twelve from CU 4 on take the fallback at 70 + 34.
+void test_guard_levels() {
+  PicConfig cfg{};
+  cfg.qp = 22;
+  cfg.depth_min = 2;
+  cfg.depth_max = 2;
+  cfg.guard_split = 300;
+  cfg.guard_fallback = 500;
+  const Layout layout{64, 64, false, true};
+  const Encoded encoded = encode_and_decode(cfg, layout, pattern_values(kNoise, 7));
+  const CtuPackets& ctu = encoded.ctus[0];
+  check(ctu.nominal_count == 2 * 164 + 14 * 104 && ctu.guard_split_reached && ctu.guard_fallback_reached,
+        "nominal count across both guards");
+
+  const PacketRecords records = parse_records(ctu.syn);
+  bool fallback_ok = records.cus.size() == 16;
+  for (size_t index = 4; fallback_ok && index < records.cus.size(); ++index) {
+    fallback_ok = records.cus[index].chroma_index == 4;
+  }
+  bool no_split_after_guard = true;
+  for (const TtRecord& node : records.nodes) {
+    const int order = zscan_index(node.x4, node.y4) >> 4;
+    if (order >= 2 && node.split) no_split_after_guard = false;
+  }
+  check(fallback_ok, "fallback CUs code the derived chroma mode");
+  check(no_split_after_guard, "no transform split once the split guard is met");
+  check(encoded.decoded, "decode path across the guards");
+
+  // Fallback luma is the first rough candidate
+  const RoughCtu rough = rough_search_picture(cfg, Tables::defaults(), encoded.memory.expected[kLuma])[0];
+  CodingState modes(64, 64, 10);
+  bool first_candidate = true;
+  for (size_t index = 0; index < records.cus.size(); ++index) {
+    const int x = 8 * records.cus[index].x8;
+    const int y = 8 * records.cus[index].y8;
+    const LumaModeSyntax syntax{records.cus[index].pu[0].prev_flag, records.cus[index].pu[0].value};
+    const int mode = luma_mode_from_syntax(syntax, modes.most_probable_modes(x, y));
+    modes.set_luma_mode(x, y, 4, mode);
+    if (index >= 4) first_candidate = first_candidate && mode == rough.pus[pu_index(2, x, y)].modes[0];
+  }
+  check(first_candidate, "fallback CUs code their first rough candidate");
+}
+
+// 200 = 3 * 64 + 8, so the last CTU column holds one column of 8x8 CUs reached by forced splits
+void test_implicit_split() {
+  PicConfig cfg{};
+  cfg.qp = 30;
+  const Encoded encoded = encode_and_decode(cfg, {200, 64, true, false}, pattern_values(kGradient, 0));
+  const PacketRecords records = parse_records(encoded.ctus[3].syn);
+  bool ok = records.cus.size() == 8;
+  for (size_t row = 0; ok && row < records.cus.size(); ++row) {
+    const CuRecord& cu = records.cus[row];
+    ok = cu.x8 == 0 && cu.y8 == int(row) && cu.log2_size == 3 && cu.split_flags.empty();
+  }
+  check(ok, "width 200 splits the last CTU column down to 8x8 without flags");
+  check(encoded.decoded, "decode path at width 200");
+}
+
+// With CHROMA_DM raised to CHROMA_OTHER every chroma candidate of a mid-grey CU costs the same, so index 0
+// wins. The same picture at the default costs picks the derived mode.
+void test_chroma_tie() {
+  PicConfig cfg{};
+  cfg.qp = 30;
+  cfg.depth_min = 2;
+  cfg.depth_max = 3;
+  cfg.guard_split = 65535;
+  cfg.guard_fallback = 65535;
+  Tables tables = Tables::defaults();
+  for (int dm_cost : {8, 40}) {
+    tables.cost[kChromaDm] = uint8_t(dm_cost);
+    const Encoded encoded = encode_and_decode(cfg, {128, 64, true, true}, pattern_values(kFlatMid, 0), tables);
+    bool ok = true;
+    for (const CtuPackets& ctu : encoded.ctus) {
+      for (const CuRecord& cu : parse_records(ctu.syn).cus) ok = ok && cu.chroma_index == (dm_cost == 40 ? 0 : 4);
+    }
+    check(ok && encoded.decoded, dm_cost == 40 ? "chroma tie goes to the lowest index" : "chroma picks DM when it is cheaper");
+  }
+}
+
+// Flat left CTU and a detailed right one, searched without guards, reach a 64x64 CU, NxN and a transform split
+void test_structures_round_trip() {
+  PicConfig cfg{};
+  cfg.qp = 22;
+  cfg.cb_qp_offset = 2;
+  cfg.cr_qp_offset = -3;
+  cfg.guard_split = 65535;
+  cfg.guard_fallback = 65535;
+  auto random = std::make_shared<Lcg>(11);
+  const SampleValue value = [random](int component, int x, int y) {
+    const int scale = component == kLuma ? 1 : 2;
+    if (x * scale < 64) return 512;
+    const int stripes = ((x / 2 + y) % 12 < 6 ? 300 : 700) + (x * y % 5) * 8;
+    return y * scale < 32 ? stripes : random->range(100, 900);
+  };
+  const Encoded encoded = encode_and_decode(cfg, {128, 64, false, true}, value);
+  const PacketRecords left = parse_records(encoded.ctus[0].syn);
+  const PacketRecords right = parse_records(encoded.ctus[1].syn);
+  bool nxn = false;
+  bool split = false;
+  for (const CuRecord& cu : right.cus) nxn = nxn || cu.part_nxn;
+  for (const TtRecord& node : right.nodes) split = split || (node.split_coded && node.split);
+  check(left.cus.size() == 1 && left.cus[0].log2_size == 6, "flat CTU is one 64x64 CU");
+  check(nxn, "detailed CTU has an NxN CU");
+  check(split, "detailed CTU has a transform split");
+  check(encoded.decoded, "decode path with 64x64, NxN and transform splits");
+
+  cfg.strong_smooth = true;
+  const Encoded smoothed = encode_and_decode(cfg, {128, 64, false, true}, value);
+  check(smoothed.decoded, "decode path with strong smoothing");
+}
+
+// A lane job worked by hand: chroma 4x4 DC at 8 bits and QP 22, refs 100 and original 108
+void test_lane_job() {
+  const Tables tables = Tables::defaults();
+  LaneJob job;
+  job.component = kCb;
+  job.log2_size = 2;
+  job.mode = kModeDc;
+  job.refs.assign(17, 100);
+  job.qp = 22;
+  job.bit_depth = 8;
+  job.original.assign(16, 108);
+
+  // Rows (64 * 8 * 4 + 1) >> 1 = 1024, columns (64 * 1024 * 4 + 128) >> 8 = 1024, level
+  // (1024 * 16384 + (171 << 13)) >> 22 = 4, back to 1024, then 512 and 8
+  const LaneResult result = code_lane_job(job, tables);
+  std::vector<int16_t> levels(16, 0);
+  levels[0] = 4;
+  check(result.prediction == std::vector<int>(16, 100) && result.levels == levels && result.cbf,
+        "lane job prediction and levels");
+  check(result.recon == std::vector<int>(16, 108) && result.sse == 0 && result.rate == 24 + 96 + 15 * 4,
+        "lane job reconstruction, SSE and rate");
+
+  job.original.assign(16, 100);
+  const LaneResult flat = code_lane_job(job, tables);
+  check(!flat.cbf && flat.rate == 8 && flat.sse == 0, "lane job with no residual");
+}
+
 }  // namespace
 
 int main() {
@@ -635,6 +944,16 @@ int main() {
   test_quantization();
   test_tables();
   test_picture_cost();
+  test_lane_job();
+  test_reset_settings();
+  test_rough_lists();
+  test_rough_flat_tie();
+  test_half_satd();
+  test_nominal_count();
+  test_guard_levels();
+  test_implicit_split();
+  test_structures_round_trip();
+  test_chroma_tie();
 
   const Layout layouts[] = {{64, 64, false, true},   {64, 64, true, false},   {64, 64, false, false},
                             {64, 64, true, true},    {208, 112, false, true}, {208, 112, true, false},
@@ -647,16 +966,6 @@ int main() {
   test_picture({208, 112, false, true}, kNoise, 0);
   test_picture({208, 112, false, true}, kNoise, 51);
   test_decoder_faults();
-
-  uint32_t seed = 1;
-  for (const Layout& layout : layouts) {
-    for (Pattern pattern : {kGradient, kNoise}) {
-      for (int qp : {4, 30}) {
-        RandomSearch search(seed++);
-        test_picture(layout, pattern, qp, &search);
-      }
-    }
-  }
 
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed == 0 ? 0 : 1;

@@ -1,0 +1,90 @@
+// Model entry points for the unit testbenches
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <vector>
+
+#include "common.h"
+#include "tpz_model.h"
+
+namespace tpz {
+
+// Candidate store: PU k in z-scan order at depth d has index kPuIndexBase[d] + k
+constexpr int kNumPuDepths = 5;
+constexpr int kPuIndexBase[kNumPuDepths + 1] = {0, 1, 5, 21, 85, 341};
+constexpr int kNumPus = 341;
+constexpr int kMaxRdoCount = 3;
+
+// Index of the PU at depth d whose top-left luma sample is (x, y) in the CTU
+int pu_index(int depth, int x, int y);
+
+struct RoughCandidate {
+  int mode;
+  uint64_t cost;  // Jrmd
+};
+
+struct RoughPu {
+  bool searched = false;
+  int depth = 0;
+  int x = 0;  // top-left in the CTU, luma samples
+  int y = 0;
+  int size = 64;
+
+  // Candidate store entry
+  int count = 0;
+  std::array<int, kMaxRdoCount> modes{};
+
+  // Best and second-best rough modes; a list of one mode has no second
+  int best_count = 0;
+  std::array<int, 2> best{};
+
+  // Whole list after sorting, for debugging a mismatch
+  std::vector<RoughCandidate> ranked;
+};
+
+struct RoughCtu {
+  int ctu_x = 0;
+  int ctu_y = 0;
+  std::array<RoughPu, kNumPus> pus;
+};
+
+// Rough list of one PU, at most cap distinct modes. parent_best holds the parent's best and second-best
+// rough modes (empty when the parent was not searched), and neighbours the best rough modes of the
+// counted neighbouring PUs in the order left, above, above-left, above-right, below-left.
+std::vector<int> rough_list(int cap, const std::vector<int>& parent_best, const std::vector<int>& neighbours);
+
+// Rough search of one CTU on the picture's converted luma plane (samples of cfg's bit depth).
+// left is the result of the CTU to the left in the same row, or nullptr in column 0. Its best
+// modes feed the MPMs of the PUs on the CTU's left edge.
+RoughCtu rough_search_ctu(const PicConfig& cfg, const Tables& tables, const Plane& luma, int ctu_x, int ctu_y,
+                          const RoughCtu* left);
+
+// Every CTU of a picture in raster order
+std::vector<RoughCtu> rough_search_picture(const PicConfig& cfg, const Tables& tables, const Plane& luma);
+
+// One RDO lane job: one transform block of one component with one mode
+struct LaneJob {
+  int component = kLuma;
+  int log2_size = 2;
+  int mode = kModeDc;
+  std::vector<int> refs;  // 4N + 1 after substitution and before smoothing, refs[0] is p(-1, 2N - 1)
+  int qp = 0;             // QpY of the CTU
+  int bit_depth = 8;
+  int chroma_offset = 0;  // the picture's Cb or Cr offset, unused for luma
+  bool strong_smooth = false;
+  std::vector<int> original;  // N * N padded original samples in raster order
+};
+
+struct LaneResult {
+  std::vector<int> prediction;
+  std::vector<int16_t> levels;  // raster order of the block
+  std::vector<int> recon;
+  uint64_t sse = 0;
+  uint32_t rate = 0;  // coded block flag and levels, 1/16 bit
+  bool cbf = false;
+};
+
+LaneResult code_lane_job(const LaneJob& job, const Tables& tables);
+
+}  // namespace tpz

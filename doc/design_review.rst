@@ -2,7 +2,8 @@ Design review
 =============
 
 The architecture was reviewed before design work by reviewers who had only the
-requirements and the plan, and a second reading of the plan added five cases.
+requirements and the plan, a second reading of the plan added five cases, and
+the review of the first landed lanes added five more.
 Each row gives the failing case, its severity, the fix now in the
 specification or the reason for none, and the test or run that covers it.
 "Planned" names a test in the test plan that the current build cannot run yet,
@@ -147,5 +148,70 @@ Second reading of the plan
        whether that picture was complete
      - serious
      - the abort beat names the oldest unreleased picture, which it cancels
-       with every later one (Abort beat)
+       with every later one (algorithm specification, Abort beat)
      - planned: abort with one stream finished and the other open
+
+Review of the first landed lanes
+--------------------------------
+
+The lanes of the first build had one latency for every block size. Working the
+schedule through with that build found the cases below, and the architecture
+now states a lane latency per block size.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 16
+     - An 8x8 block took 78 cycles, as long as a 16x16 block, so a CTU of 64
+       dependent 8x8 CUs needed over 5,000 cycles
+     - serious
+     - the lane latency of a chain job scales with its size (8x8 at most 28,
+       16x16 at most 64, 32x32 at most 210 cycles) and the next dependent
+       job is issued within 2 cycles
+     - ``make test-rdo`` asserts each latency with background blocks on the
+       lane; ``make test-top`` reports cycles per CTU in ranges {2,3} and
+       {1,2}
+   * - 17
+     - Once latency scales with size, a large background block holds a
+       small chain block behind it in the same lane, and an 8x8 candidate
+       stretches the 9-cycle 4x4 loop
+     - serious
+     - 4x4 blocks take a one-beat path without a transposer, the block
+       path's transposers are double-buffered with chain jobs read out first,
+       and results return by job ID out of issue order
+     - ``make test-rdo`` measures chain latency beside background blocks;
+       ``make test-top`` reports cycles per CTU in {3,4}
+   * - 18
+     - Starting the next 8x8 CU from the first-ranked candidate's
+       reconstruction helps only where that candidate wins, so a CTU where
+       every first-ranked candidate loses stays at 2,944 cycles
+     - serious
+     - the first guard level stops transform split trials past its limit and
+       the second level keeps the full fallback
+     - ``make test-top``: guard tests with small limits, and the nominal
+       count of every CTU checked bit for bit against the model
+   * - 19
+     - A second RQT level has no budget row: a 16x16 CU trying four 4x4
+       blocks under each 8x8 node takes 2,912 cycles in range {1,2}
+     - serious
+     - the RQT goes at most one level below the CU's largest legal
+       transform block, and its cost in J is measured against the exhaustive
+       search
+     - ``make test-top`` checks the one-level RQT bit for bit; the J
+       measurement waits for the exhaustive search of the model
+   * - 20
+     - The 16x16 chain figure left out the issue between dependent blocks,
+       1,888 cycles against a true 2,016, so nominal costs taken from it
+       read below real time
+     - minor
+     - every nominal cost is latency plus issue per dependent job
+       (algorithm specification, Nominal count and cycle guard)
+     - the nominal count is checked against the model in every top-level
+       test and against measured cycles by an assertion in tpz_tree's
+       checker

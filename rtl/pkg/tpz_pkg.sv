@@ -199,7 +199,7 @@ package tpz_pkg;
   } cand_t;
 
   // Lane job: one transform block of one component with one mode. The lane
-  // writes its reconstruction and levels into scratch buffer buf at the
+  // writes its reconstruction and levels into the scratch buffer named by scratch at the
   // block's final store addresses; chain jobs go ahead of background blocks.
   typedef struct packed {
     logic [JobIdW-1:0] id;
@@ -211,13 +211,13 @@ package tpz_pkg;
     mode_t mode;
     qp_t qp;
     logic chain;
-    logic buf;
+    logic scratch;
     logic [MaxRefs-1:0][SampleW-1:0] refs;
   } job_t;
 
   // Copy of one square region of a lane's scratch buffer into the final store
   typedef struct packed {
-    logic buf;
+    logic scratch;
     comp_e comp;
     logic [3:0] x4;
     logic [3:0] y4;

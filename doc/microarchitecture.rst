@@ -88,35 +88,128 @@ and hands the half to tpz_tree with the CTU. PU ``k`` in z-scan order at depth
 one cycle later and releases the half with one pulse when it has finished the
 CTU's reads. rmd writes the next CTU into the other half meanwhile.
 
+Rough search
+------------
+
+tpz_rmd scores depth by depth, and in z-scan order within a depth, so a PU's
+parent and its earlier neighbours are always scored before it. A walk lists
+the blocks of the searched PUs from the picture size and the depth limits
+alone, a 64x64 PU as its four 32x32 quadrants, so it runs ahead of the
+scoring. The gather reads a block's above row (from our own above line in the
+top CTU row), its original rows and its left column, packs the rows into one
+third of the original buffer and prepares the plain and smoothed references
+and the DC value while the block before it is scored.
+
+The predictor makes 32 samples a cycle for any of the 35 modes: one row of a
+32x32 block, two rows of a 16x16, four rows of an 8x8, or a 4x4 block twice
+with two different modes. The SATD folds each beat into Hadamard accumulators
+as it arrives, so one candidate takes 32, 8 and 2 cycles on 32x32, 16x16 and
+8x8 blocks and half a cycle on a 4x4. Only the three lowest costs of a PU are
+kept, which is all the candidate store and the children's lists need.
+
+A PU's list depends on its parent and on its left, above, above-left,
+above-right and below-left neighbours. We start the next PU while the previous
+one is still in the pipeline when its list cannot depend on that PU, because
+the parent's modes alone fill the list or the previous PU is not one of those
+neighbours. Otherwise the next PU first issues the modes it takes from its
+parent and gets the rest of its list once the previous PU is written. The MPMs
+of a PU are looked up only when its costs are sorted, so they always see the
+final rough modes of its neighbours.
+
+Measured with the largest caps (``RMD_CAP`` of 10) on noise content:
+
+======================  ==============
+Depths searched         Cycles per CTU
+======================  ==============
+2 and 3                 2,950
+3 and 4                 4,313
+0 to 4                  8,078
+======================  ==============
+
+Two depths at 2 and 3 stay within about 400 cycles of the 2,560 cycles of
+prediction. At 3 and 4 the 4x4 PUs form a chain in which most PUs wait on the
+PU before them, and about six cycles per 4x4 PU of that wait remain exposed.
+
 Lanes
 -----
 
 tpz_tree issues jobs to the two lanes of tpz_rdo. A job is one transform block
-of one component with one mode: position in 4-sample units of its component
-in the CTU, size, mode, ``QpY``, the final store half and the ``4N + 1``
-reference samples after substitution, ``refs[0]`` being ``p(-1, 2N - 1)`` and
-``refs[4N]`` being ``p(2N - 1, -1)`` in scan order. The lane applies the
-smoothing filter itself. A job is issued only when every sample it predicts
-from is final.
+of one component with one mode and its ``4N + 1`` reference samples after
+substitution. The lane smooths the references itself, predicts, transforms,
+quantizes, reconstructs and writes the block's levels and samples into one of
+its two scratch buffers. The result returns the job's ID, ``D``, the rate of
+the block (coded block flag and levels), the coded block flag and the bottom
+row and right column of the reconstruction. Every scratch write of a job is
+done before its result is valid. A commit then copies a square region of a
+scratch buffer into the final store through the lane's ``tpz_fs_wr_if`` port,
+one word a cycle, and pulses ``done`` with the last word. Lane ``L`` writes
+bank ``L``.
 
-The result returns the job's ID, ``D``, the rate of its transform block
-(coded block flag and levels), the coded block flag, and the bottom row and
-right column of the reconstruction for the neighbour buffers of tpz_tree.
-Results of one lane return in issue order.
+CTU start and original cache
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-tpz_tree sends a CTU's start to tpz_rdo before any of its jobs, and tpz_rdo
-takes the start only when no job is offered on either lane. Luma jobs of a CTU
-come in 32x32 quadrant order across both lanes, because the original cache
-holds two quadrants and a job for quadrant ``q + 2`` gives up the buffer of
-quadrant ``q``. Index 0 of ``bottom`` and ``right`` is the leftmost or top
-sample. tpz_rdo returns the slot after the last quadrant of the CTU inside the
-picture is read, or at the next CTU start when a quadrant inside the picture
-is never used.
+The original cache holds two CTUs and is shared by the lanes. A CTU start is
+taken once neither lane still reads the region of the CTU before last, and its
+fill copies the source slot in 384 cycles, after which the slot goes back to
+fetch and the lanes take jobs again. Every job offered after a start belongs to
+the new CTU, so a lane holds its jobs while that fill runs. The cache keeps
+4-sample quads in four banks, quad ``(row, col4)`` in bank
+``col4[1:0] ^ {row[0], row[1]}``. The four quads of a beat (four rows of one
+quad for 4x4, two rows of two quads for 8x8, one row of four quads otherwise)
+always fall in different banks. Each bank is held twice, one copy per lane, so
+the lanes never wait for each other.
 
-When ``write_fs`` is set the lane writes the block's reconstruction and levels
-into the final store, one 4x4 block a word. Lane ``L`` writes bank ``L``. Every
-write of a job is done before its result is handed over, so a CTU is complete
-in the store once its last result is in.
+Block pipeline
+~~~~~~~~~~~~~~
+
+A beat is 16 samples: a whole 4x4 block, two rows of an 8x8 block, a row of a
+16x16 block or half a row of a 32x32 block. Every block goes through the same
+pipeline: prediction with the original read, residual, forward row pass,
+transposer, forward column pass, quantization (rate and level scratch write
+branch off here), dequantization, inverse column pass, transposer, inverse row
+pass and reconstruction with SSE. The row and column passes handle four 4-point
+lines (DST for luma 4x4), two 8-point lines, one 16-point line or half a
+32-point line. A 32-point line takes two beats, which we fold into an even half
+for the 16-point unit and an odd half with its own products, so 32x32
+coefficients leave the column pass as even rows then odd rows of each column.
+
+The transposers keep element ``(a, c)`` in one of sixteen banks chosen so that
+a row beat and a column beat each touch every bank once:
+``4a + c`` (4x4), ``{a[0], (a + c)[2:0]}`` (8x8), ``(a + c) mod 16`` (16x16) and
+``(a + c/2) mod 16`` (32x32). A block is read out from the cycle after its last
+beat is written, and the second buffer takes the next block meanwhile.
+
+Every stage has a fixed latency for a block size and nothing stalls once a job
+is taken. The lane spaces its accepts so that the beats of two jobs never meet:
+after a job of ``n`` beats at cycle ``s``, a job of ``n'`` beats is taken at
+``s' >= s + n`` and ``s' + 2n' + E' >= s + 3n + E``, where ``E`` is 4 for a
+32x32 block and 0 otherwise. Same-size jobs therefore follow at one per ``n``
+cycles (a 4x4 every cycle, a 32x32 every 64), and a small job after a large
+one waits until the large one has passed its second transposer.
+
+=================  =====  ==========================================
+Block              Beats  First prediction beat to result (cycles)
+=================  =====  ==========================================
+4x4                1      32
+8x8                4      41
+16x16              16     77
+32x32              64     225
+=================  =====  ==========================================
+
+Job accept to first prediction beat takes 4 more cycles. The 8x8, 16x16 and
+32x32 figures are 13 cycles above the 28, 64 and 210 that the schedule needs
+for dependency chains. Chain jobs are not yet read out ahead of background
+blocks, and results return in issue order.
+
+Scratch and commits
+~~~~~~~~~~~~~~~~~~~
+
+Each lane has two scratch buffers of 384 words at final store addresses, split
+into eight banks by ``(bx + by) mod 8`` for the 4x4 block ``(bx, by)``. Levels
+arrive in column beats and samples in row beats, so each is gathered until it
+completes a column or a row of block words (up to eight), and the group is
+written in one cycle. A commit is taken when the lane's previous commit has
+issued its last read, so commits of a lane finish in order.
 
 Final store
 -----------
@@ -134,6 +227,74 @@ in coding order (``dl_entry_t``), from which tpz_out builds the syntax packet.
 tpz_out reads the store through the bank bits, so it asks for an address and
 gets the final word. It releases the half with one pulse after the last read
 of both packets, and halves are released in the order they were handed over.
+
+Search in tpz_tree
+------------------
+
+tpz_tree walks the CU quadtree of a CTU with a stack of four frames, one per
+depth, and decides in post-order. On entering a CU it reads the guard and the
+candidate store entries and adds the CU's nominal cost, so the count and the
+guard flags are those of the pre-order walk in the specification. The children
+are decided first and committed to the final store. The CU's unsplit
+hypotheses are then coded in the lanes' scratch buffers, and if the unsplit
+side wins the split decision, its winner is committed over the children and
+its decision list entries replace theirs.
+
+A hypothesis is coded in steps. A step issues every independent job it can,
+waits for all their results and compares J in rank order. For a 2Nx2N CU the
+first step carries every luma candidate of the first block of size ``L`` and
+the first sub-block of the transform split trial, and the three other
+sub-blocks follow one step each. The chroma candidates go in two groups, four
+candidates and then the last one, each candidate with its Cb and Cr blocks on
+one lane. NxN takes one step per PU with both candidates side by side.
+
+Every job writes one of four scratch slots, a slot being one buffer of one
+lane (lane = bit 0, buffer = bit 1). The slots are given out so that a winner
+is never overwritten before it is committed:
+
+===========================  =====================================
+Role                         Slot
+===========================  =====================================
+first luma candidate         0, with its chosen split forms copied in
+second and third candidate   1 and 2
+transform split trial        3
+NxN PU candidates            the two lowest slots that do not hold
+                             the 2Nx2N luma winner
+chroma candidates            every slot but the current best and
+                             the held 2Nx2N chroma winner
+===========================  =====================================
+
+Luma and chroma words sit at different addresses, so a slot can hold the luma
+of one hypothesis and the chroma of another. A job waits while a commit of its
+lane that reads its words is queued or running, and a commit waits while a
+commit of the other lane that writes its words is running. Commits keep
+program order in one queue.
+
+References come from edge maps. Each map keeps the bottom row and right column
+of every 4x4 unit of the CTU, and there is one final map and one map per slot.
+A job reads units outside its CU from the final map, units inside its CU from
+its chain's slot map and units inside the split trial's block from slot 3.
+Availability follows the z-scan rule and the picture edges. Units off the CTU
+come from the above lines (loaded for 128 luma and 64 chroma samples at CTU
+start, written back at the end) and from the left CTU's column, which is taken
+from the final map at the end of each CTU. The above-left corner is saved
+before the store of the CTU overwrites it. When a CU is kept, its region is
+copied from its winner's maps into the final map, and its modes into a 16x16
+mode map that gives the most probable modes.
+
+=====================  ==================  ========
+Storage                Shape               Bits
+=====================  ==================  ========
+edge maps (flops)      5 x 384 units x 80  153,600
+luma above line        1rw 256x160         40,960
+chroma above lines     1rw 128x160, 2      40,960
+left CTU column        flops               1,280
+mode map               flops               1,632
+final store, list      as above
+=====================  ==================  ========
+
+The final store sets its bank bit with every lane write, so the last commit of
+a word decides which bank tpz_out reads.
 
 Rate tables and configuration
 -----------------------------
@@ -164,11 +325,14 @@ final store samples        1rw 384x160   4      fakeram7_128x64         9
 final store levels         1rw 384x256   4      fakeram7_128x64         12
 decision list              1rw 512x60    2      fakeram7_128x64         4
 rmd above line             1r1w 128x320  1      fakeregfile_128x64      5
+rmd original beats         1r1w 96x320   1      fakeregfile_128x64      5
 candidate store            1r1w 682x20   1      fakeregfile_128x64      6
-rdo original cache bank    1r1w 128x80   8      fakeregfile_128x64      2
-rdo prediction delay       1r1w 64x320   2      fakeregfile_64x64       5
+rdo original cache bank    1r1w 768x40   8      fakeregfile_128x64      6
+rdo transposer bank        1r1w 128x16   64     flops
+rdo scratch samples        1r1w 96x160   16     fakeregfile_128x64      3
+rdo scratch levels         1r1w 96x256   16     fakeregfile_128x64      4
+rdo prediction queue       1r1w 256x320  2      fakeregfile_128x64      10
 rdo lane results           1r1w 32x705   2      fakeregfile_32x46       16
-rdo level delay            1r1w 16x256   2      flops                   
 =========================  ============  =====  ======================  =====
 
 ``make test-ram`` compares every shape's tiled build, with our own cycle models

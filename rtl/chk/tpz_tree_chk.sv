@@ -1,9 +1,11 @@
-// Assertions on tpz_tree: handshakes, lane FIFOs, reference readiness, half ownership
+// Assertions on tpz_tree: handshakes, job IDs, commits, half ownership, nominal count
 // The checker looks at a few fields of wide buses and ignores the rest
 /* verilator lint_off UNUSEDSIGNAL */
 module tpz_tree_chk
   import tpz_pkg::*;
-(
+#(
+    parameter bit NominalCheck = 1'b1
+) (
     input logic clk,
     input logic rst_n,
 
@@ -23,9 +25,14 @@ module tpz_tree_chk
     input logic [NumLanes-1:0] job_ready,
     input job_t [NumLanes-1:0] job,
 
-    input logic [NumLanes-1:0] result_valid,
-    input logic [NumLanes-1:0] result_ready,
+    input logic    [NumLanes-1:0] result_valid,
+    input logic    [NumLanes-1:0] result_ready,
     input result_t [NumLanes-1:0] result,
+
+    input logic    [NumLanes-1:0] commit_valid,
+    input logic    [NumLanes-1:0] commit_ready,
+    input commit_t [NumLanes-1:0] commit,
+    input logic    [NumLanes-1:0] commit_done,
 
     input logic [NumLanes-1:0] fs_wr_en,
     input logic [NumLanes-1:0] fs_wr_half,
@@ -36,19 +43,12 @@ module tpz_tree_chk
     input ctu_done_t out_info,
 
     // Internal state of the unit
-    input logic      [NumLanes-1:0]      flight_push,
-    input logic      [NumLanes-1:0]      flight_pop,
-    input logic      [NumLanes-1:0]      flight_full,
-    input logic      [NumLanes-1:0]      flight_empty,
-    input logic      [NumLanes-1:0][7:0] flight_head_id,
-    input logic                          dl_wr_en,
-    input logic                          dl_wr_half,
-    input logic      [  WidthW-1:2]      width,
-    input logic      [ HeightW-1:2]      height,
-    input ctu_desc_t                     desc
+    input logic [15:0] flight_busy,
+    input logic        dl_wr_en,
+    input logic        dl_wr_half,
+    input logic        cur_half,
+    input logic        rdo_sent
 );
-
-  localparam int unsigned Depth = 16;
 
   // Handshakes
   default clocking cb @(posedge clk);
@@ -63,34 +63,53 @@ module tpz_tree_chk
   assert property (rdo_valid && !rdo_ready |=> rdo_valid && $stable(rdo_desc));
   a_out_hold :
   assert property (out_valid && !out_ready |=> out_valid && $stable(out_info));
-  a_ctu_in_known :
-  assert property (!$isunknown(ctu_in_valid));
-  a_rdo_known :
-  assert property (!$isunknown(rdo_valid));
-  a_out_known :
-  assert property (!$isunknown(out_valid));
-  a_cand_known :
-  assert property (!$isunknown({cand_en, cand_release}));
+  a_known :
+  assert property (!$isunknown({ctu_in_valid, rdo_valid, out_valid, cand_en, cand_release}));
 
   for (genvar l = 0; l < NumLanes; l++) begin : g_lane
     a_job_hold :
     assert property (job_valid[l] && !job_ready[l] |=> job_valid[l] && $stable(job[l]));
-    a_result_hold :
-    assert property (result_valid[l] && !result_ready[l] |=> result_valid[l] && $stable(result[l]));
-    a_job_known :
-    assert property (!$isunknown(job_valid[l]));
-    a_result_known :
-    assert property (!$isunknown(result_valid[l]));
-    a_fs_wr_known :
-    assert property (!$isunknown(fs_wr_en[l]));
+    a_commit_hold :
+    assert property (commit_valid[l] && !commit_ready[l] |=> commit_valid[l] && $stable(commit[l]));
+    a_lane_known :
+    assert property (!$isunknown(
+        {job_valid[l], result_valid[l], commit_valid[l], commit_done[l], fs_wr_en[l]}
+    ));
 
-    // In-flight FIFOs
-    a_flight_overflow :
-    assert property (!(flight_push[l] && flight_full[l]));
-    a_flight_underflow :
-    assert property (!(flight_pop[l] && flight_empty[l]));
-    a_result_order :
-    assert property (result_valid[l] && result_ready[l] |-> result[l].id == flight_head_id[l]);
+    // Jobs go out after the CTU start, to the half being coded, and come back under their own ID
+    a_job_after_start :
+    assert property (!(job_valid[l] && !rdo_sent));
+    a_job_id :
+    assert property (!(job_valid[l] && job[l].id[JobIdW-1:4] != '0));
+    a_result_in_flight :
+    assert property (!(result_valid[l] && (result[l].id[JobIdW-1:4] != '0
+        || !flight_busy[result[l].id[3:0]])));
+    a_commit_half :
+    assert property (!(commit_valid[l] && commit[l].fs_half != cur_half));
+
+    // A result waits only while the other lane's result is taken
+    a_result_ready :
+    assert property (!(result_valid[l] && !result_ready[l]
+        && !(result_valid[1-l] && result_ready[1-l])));
+  end
+
+  // Commits: done pulses match accepted commits, lane by lane
+  logic [NumLanes-1:0][4:0] open_commits;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open_commits <= '0;
+    end else begin
+      for (int l = 0; l < NumLanes; l++) begin
+        open_commits[l] <= open_commits[l] + {4'd0, commit_valid[l] && commit_ready[l]}
+            - {4'd0, commit_done[l]};
+      end
+    end
+  end
+
+  for (genvar l = 0; l < NumLanes; l++) begin : g_commit
+    a_done_open :
+    assert property (!(commit_done[l] && open_commits[l] == '0));
   end
 
   // Candidate half released once per CTU
@@ -140,138 +159,51 @@ module tpz_tree_chk
   a_dl_count :
   assert property (!(out_valid && out_info.dl_count == '0));
 
-  // Cover points
-  c_handover_while_read :
-  cover property (out_valid && out_ready && out_owns[!out_info.fs_half]);
-  c_both_halves_in_use :
-  cover property ((fs_wr_en[0] && out_owns[!fs_wr_half[0]])
-      || (fs_wr_en[1] && out_owns[!fs_wr_half[1]]));
-
   for (genvar l = 0; l < NumLanes; l++) begin : g_owner
     a_fs_wr_not_owned :
     assert property (!(fs_wr_en[l] && out_owns[fs_wr_half[l]]));
-    a_job_not_owned :
-    assert property (!(job_valid[l] && job_ready[l] && out_owns[job[l].fs_half]));
   end
 
-  // Scoreboard of final 4x4 blocks per component, from results alone
-  logic [255:0] final_luma;
-  logic [63:0] final_cb;
-  logic [63:0] final_cr;
-  job_t issued[NumLanes][Depth];
-  logic [3:0] issue_wr[NumLanes];
-  logic [3:0] issue_rd[NumLanes];
-
-  function automatic logic [7:0] zscan(input int col4, input int row4);
-    logic [3:0] col;
-    logic [3:0] row;
-    col = 4'(col4);
-    row = 4'(row4);
-    return {row[3], col[3], row[2], col[2], row[1], col[1], row[0], col[0]};
-  endfunction
-
-  function automatic logic is_final(input comp_e comp, input int col4, input int row4);
-    if (comp == CompY) return final_luma[row4*16+col4];
-    if (comp == CompCb) return final_cb[row4*8+col4];
-    return final_cr[row4*8+col4];
-  endfunction
-
-  // A neighbour inside the CTU and the picture that precedes the block in
-  // z-scan must have its result in before the job leaves.
-  function automatic logic refs_missing(input job_t j);
-    int shift;
-    int plane_units;
-    int cols4;
-    int rows4;
-    int x4;
-    int y4;
-    int span;
-    logic [7:0] cur_z;
-    logic absent;
-    shift = (j.comp == CompY) ? 0 : 1;
-    plane_units = 16 >> shift;
-    cols4 = (int'(width) >> shift) - int'(desc.ctu_x) * plane_units;
-    rows4 = (int'(height) >> shift) - int'(desc.ctu_y) * plane_units;
-    x4 = int'(j.x4);
-    y4 = int'(j.y4);
-    span = 2 << (int'(j.log2_size) - 2);
-    cur_z = zscan(x4 << shift, y4 << shift);
-    absent = 1'b0;
-    for (int u = -1; u < span; u++) begin
-      int col;
-      int row;
-      // left column and corner
-      col = x4 - 1;
-      row = y4 + u;
-      if (col >= 0 && row >= 0 && row < plane_units && row < rows4 && zscan(
-              col << shift, row << shift
-          ) < cur_z && !is_final(
-              j.comp, col, row
-          )) begin
-        absent = 1'b1;
-      end
-      // above row
-      col = x4 + u;
-      row = y4 - 1;
-      if (u >= 0 && row >= 0 && col < plane_units && col < cols4 && zscan(
-              col << shift, row << shift
-          ) < cur_z && !is_final(
-              j.comp, col, row
-          )) begin
-        absent = 1'b1;
-      end
-    end
-    return absent;
-  endfunction
-
-  logic [NumLanes-1:0] missing;
-
-  always_comb begin
-    for (int l = 0; l < NumLanes; l++) missing[l] = refs_missing(job[l]);
-  end
-
-  for (genvar l = 0; l < NumLanes; l++) begin : g_ready
-    a_refs_final :
-    assert property (!(job_valid[l] && job_ready[l] && missing[l]));
-  end
+  // Real cycles from the first job of a CTU to its last result, against the
+  // nominal count that comes with the CTU
+  logic counting;
+  logic [31:0] elapsed;
+  logic [31:0] real_cycles;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int l = 0; l < NumLanes; l++) begin
-        issue_wr[l] <= '0;
-        issue_rd[l] <= '0;
-      end
-      final_luma <= '0;
-      final_cb   <= '0;
-      final_cr   <= '0;
+      counting    <= 1'b0;
+      elapsed     <= '0;
+      real_cycles <= '0;
     end else begin
-      for (int l = 0; l < NumLanes; l++) begin
-        if (job_valid[l] && job_ready[l]) begin
-          issued[l][issue_wr[l]] <= job[l];
-          issue_wr[l] <= issue_wr[l] + 4'd1;
-        end
-        if (result_valid[l] && result_ready[l]) begin
-          job_t done;
-          int   span;
-          done = issued[l][issue_rd[l]];
-          span = 1 << (int'(done.log2_size) - 2);
-          issue_rd[l] <= issue_rd[l] + 4'd1;
-          for (int row = int'(done.y4); row < int'(done.y4) + span; row++) begin
-            for (int col = int'(done.x4); col < int'(done.x4) + span; col++) begin
-              if (done.comp == CompY) final_luma[row*16+col] <= 1'b1;
-              else if (done.comp == CompCb) final_cb[row*8+col] <= 1'b1;
-              else final_cr[row*8+col] <= 1'b1;
-            end
-          end
-        end
-      end
       if (ctu_in_valid && ctu_in_ready) begin
-        final_luma <= '0;
-        final_cb   <= '0;
-        final_cr   <= '0;
+        counting    <= 1'b0;
+        real_cycles <= '0;
+      end else if (!counting && (job_valid & job_ready) != '0) begin
+        counting    <= 1'b1;
+        elapsed     <= 32'd1;
+        real_cycles <= 32'd1;
+      end else if (counting) begin
+        elapsed <= elapsed + 32'd1;
+        if ((result_valid & result_ready) != '0) real_cycles <= elapsed + 32'd1;
       end
     end
   end
+
+  if (NominalCheck) begin : g_nominal
+    a_nominal :
+    assert property (!(out_valid && !$past(
+        out_valid
+    ) && out_info.nominal != '1 && real_cycles > 32'(out_info.nominal)));
+  end
+
+  // Cover points
+  c_handover_while_read :
+  cover property (out_valid && out_ready && out_owns[!out_info.fs_half]);
+  c_both_lanes_commit :
+  cover property (commit_valid == 2'b11);
+  c_both_results :
+  cover property (result_valid == 2'b11);
 
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */

@@ -1,10 +1,11 @@
-// Encoder control of one CTU at a time: walk, job issue, neighbours, final store.
+// Encoder control of one CTU at a time: search, job issue, final store.
 // A CTU is taken when its final store half is free. We send its descriptor to
-// tpz_rdo, copy the above lines in, walk the CUs in z-order and issue their
-// jobs to both lanes. Once every result is in and the above lines are written
-// back, the CTU goes to tpz_out with its half, list length, distortion and rate.
+// tpz_rdo, load the above line, walk the CU quadtree and evaluate every
+// hypothesis on the two lanes. Once the last commit has landed and the edges
+// are written back, the CTU goes to tpz_out with its half and statistics.
 module tpz_tree
   import tpz_pkg::*;
+  import tpz_tree_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -17,23 +18,20 @@ module tpz_tree
     tpz_job_if.source      job1,
     tpz_result_if.sink     result0,
     tpz_result_if.sink     result1,
+    tpz_commit_if.source   commit0,
+    tpz_commit_if.source   commit1,
     tpz_fs_wr_if.store     fs_wr0,
     tpz_fs_wr_if.store     fs_wr1,
     tpz_fs_rd_if.store     fs_rd,
     tpz_done_ctu_if.source ctu_out
 );
 
-  localparam int unsigned NumComps = 3;
-  localparam int unsigned WinSamples = 64;
-  localparam int unsigned EdgeSamples = 32;
-  localparam int unsigned CuW = 4;
-  localparam int unsigned HdrCostW = 12;
-
   typedef enum logic [2:0] {
     StIdle,
     StSetup,
     StLoad,
     StRun,
+    StDrain,
     StStore
   } state_e;
 
@@ -47,10 +45,14 @@ module tpz_tree
   logic [WidthW-1:2] width_q;
   logic [HeightW-1:2] height_q;
   logic bit_depth_10_q;
-  logic bank_q;
+  logic [DepthW-1:0] depth_min_q;
+  logic [DepthW-1:0] depth_max_q;
+  logic tu_split_q;
+  logic [GuardW-1:0] guard_split_q;
+  logic [GuardW-1:0] guard_fallback_q;
+  logic [LambdaRdoW+3:0] lambda_q;
+  logic [NumCosts-1:0][CostW-1:0] cost_q;
 
-  logic [2:0] cols16;
-  logic [2:0] rows16;
   logic [5:0] luma_cols4;
   logic [5:0] luma_rows4;
   logic [5:0] chroma_cols4;
@@ -58,36 +60,39 @@ module tpz_tree
   logic left_ctu;
   logic above_ctu;
 
-  // Half ownership
   logic [1:0] half_busy;
   logic release_half;
-
-  logic planes_busy;
+  logic edge_busy;
   logic walk_done;
+  logic walk_running;
   logic take;
   logic rdo_sent;
-  logic ctu_start;
-  logic run_start;
-  logic load_start;
-  logic store_start;
+  logic lanes_idle;
+  logic commits_idle;
 
-  assign take = rst_n && state == StIdle && ctu_in.valid && !half_busy[next_half] && !planes_busy;
+  assign take = rst_n && state == StIdle && ctu_in.valid && !half_busy[next_half] && !edge_busy;
   assign ctu_in.ready = take;
-  assign ctu_start = take;
-  assign load_start = state == StSetup;
-  assign run_start = state == StLoad && !planes_busy;
-  assign store_start = state == StRun && walk_done;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state <= StIdle;
+      walk_running <= 1'b0;
     end else begin
       case (state)
         StIdle:  if (take) state <= StSetup;
         StSetup: state <= StLoad;
-        StLoad:  if (!planes_busy) state <= StRun;
-        StRun:   if (walk_done) state <= StStore;
-        StStore: if (!planes_busy && !ctu_out.valid) state <= StIdle;
+        StLoad: begin
+          if (!edge_busy && rdo_sent) begin
+            state <= StRun;
+            walk_running <= 1'b1;
+          end
+        end
+        StRun: begin
+          walk_running <= 1'b0;
+          if (walk_done) state <= StDrain;
+        end
+        StDrain: if (lanes_idle && commits_idle) state <= StStore;
+        StStore: if (!edge_busy && !ctu_out.valid) state <= StIdle;
         default: state <= StIdle;
       endcase
     end
@@ -95,35 +100,49 @@ module tpz_tree
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      desc_q         <= '0;
-      cand_half_q    <= 1'b0;
-      cur_half       <= 1'b0;
-      next_half      <= 1'b0;
-      width_q        <= '0;
-      height_q       <= '0;
-      bit_depth_10_q <= 1'b0;
-      bank_q         <= 1'b0;
+      desc_q      <= '0;
+      cand_half_q <= 1'b0;
+      cur_half    <= 1'b0;
+      next_half   <= 1'b0;
     end else if (take) begin
-      desc_q         <= ctu_in.desc;
-      cand_half_q    <= ctu_in.cand_half;
-      cur_half       <= next_half;
-      next_half      <= !next_half;
-      width_q        <= cfg.ring[ctu_in.desc.tag].width[WidthW-1:2];
-      height_q       <= cfg.ring[ctu_in.desc.tag].height[HeightW-1:2];
-      bit_depth_10_q <= cfg.ring[ctu_in.desc.tag].bit_depth_10;
-      bank_q         <= cfg.ring[ctu_in.desc.tag].bank;
+      desc_q      <= ctu_in.desc;
+      cand_half_q <= ctu_in.cand_half;
+      cur_half    <= next_half;
+      next_half   <= !next_half;
     end
   end
 
-  // Picture edges seen from this CTU, in 16-sample and 4-sample units
+  // Settings are latched with the CTU, the rate tables among them
+  tag_t tag_in;
+  logic bank_in;
+  logic [LambdaRdoW-1:0] lambda_in;
+
+  assign tag_in = ctu_in.desc.tag;
+  assign bank_in = cfg.ring[tag_in].bank;
+  assign lambda_in = cfg.tables[bank_in].lambda_rdo[ctu_in.desc.qp];
+
+  always_ff @(posedge clk) begin
+    if (take) begin
+      width_q <= cfg.ring[tag_in].width[WidthW-1:2];
+      height_q <= cfg.ring[tag_in].height[HeightW-1:2];
+      bit_depth_10_q <= cfg.ring[tag_in].bit_depth_10;
+      depth_min_q <= cfg.ring[tag_in].depth_min;
+      depth_max_q <= cfg.ring[tag_in].depth_max;
+      tu_split_q <= cfg.ring[tag_in].tu_split;
+      guard_split_q <= cfg.ring[tag_in].guard_split;
+      guard_fallback_q <= cfg.ring[tag_in].guard_fallback;
+      lambda_q <= cfg.ring[tag_in].bit_depth_10 ? {lambda_in, 4'b0000} : {4'b0000, lambda_in};
+      cost_q <= cfg.tables[bank_in].cost;
+    end
+  end
+
+  // Picture edges seen from this CTU, in 4-sample units
   function automatic logic [5:0] clamp32(input logic [11:0] left);
     return (left > 12'd32) ? 6'd32 : left[5:0];
   endfunction
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cols16       <= '0;
-      rows16       <= '0;
       luma_cols4   <= '0;
       luma_rows4   <= '0;
       chroma_cols4 <= '0;
@@ -131,12 +150,6 @@ module tpz_tree
       left_ctu     <= 1'b0;
       above_ctu    <= 1'b0;
     end else if (state == StSetup) begin
-      logic [8:0] cols16_left;
-      logic [8:0] rows16_left;
-      cols16_left = width_q[12:4] - {1'b0, desc_q.ctu_x, 2'b00};
-      rows16_left = {1'b0, height_q[11:4]} - {1'b0, desc_q.ctu_y, 2'b00};
-      cols16       <= (cols16_left > 9'd4) ? 3'd4 : cols16_left[2:0];
-      rows16       <= (rows16_left > 9'd4) ? 3'd4 : rows16_left[2:0];
       luma_cols4   <= clamp32({1'b0, width_q[12:2]} - {2'b00, desc_q.ctu_x, 4'b0000});
       luma_rows4   <= clamp32({2'b00, height_q[11:2]} - {2'b00, desc_q.ctu_y, 4'b0000});
       chroma_cols4 <= clamp32({2'b00, width_q[12:3]} - {3'b000, desc_q.ctu_x, 3'b000});
@@ -165,205 +178,290 @@ module tpz_tree
     end
   end
 
-  // Neighbour planes
-  logic [3:0] win_x4;
-  logic [3:0] win_y4;
-  logic [NumComps-1:0][WinSamples-1:0][SampleW-1:0] win_left;
-  logic [NumComps-1:0][WinSamples-1:0][SampleW-1:0] win_above;
-  logic [NumComps-1:0][SampleW-1:0] win_corner;
-  logic [NumComps-1:0] plane_busy;
-
-  logic commit_valid;
-  logic commit_lane;
-  comp_e commit_comp;
-  logic [3:0] commit_x4;
-  logic [3:0] commit_y4;
-  logic [2:0] commit_log2;
-  logic [CuW-1:0] commit_cu;
-  logic commit_cbf;
-  logic [SseW-1:0] commit_sse;
-  logic [RateW-1:0] commit_rate;
-  logic [EdgeSamples-1:0][SampleW-1:0] commit_bottom;
-  logic [EdgeSamples-1:0][SampleW-1:0] commit_right;
-
-  assign planes_busy = plane_busy != '0;
-
-  for (genvar c = 0; c < NumComps; c++) begin : g_plane
-    tpz_tree_nbr #(
-        .PlaneCtu (c == 0 ? CtuSize : CtuSize / 2),
-        .LineWords(c == 0 ? MaxWidth / 16 : MaxWidth / 32)
-    ) u_nbr (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .load_start (load_start),
-        .store_start(store_start),
-        .ctu_x      (desc_q.ctu_x),
-        .busy       (plane_busy[c]),
-        .win_x4     (win_x4),
-        .win_y4     (win_y4),
-        .win_left   (win_left[c]),
-        .win_above  (win_above[c]),
-        .win_corner (win_corner[c]),
-        .upd_valid  (commit_valid && commit_comp == comp_e'(c)),
-        .upd_x4     (commit_x4),
-        .upd_y4     (commit_y4),
-        .upd_log2   (commit_log2),
-        .upd_bottom (commit_bottom),
-        .upd_right  (commit_right)
-    );
-  end
-
   // Walk
-  logic luma_valid;
-  logic [CuW-1:0] luma_cu;
-  mode_t luma_mode;
-  logic [1:0] chroma_valid;
-  logic [1:0][CuW-1:0] chroma_cu;
-  logic [1:0][ModeW-1:0] chroma_mode;
-  logic [NumComps-1:0] req_taken;
-  logic hdr_valid;
-  logic [HdrCostW-1:0] hdr_cost;
+  logic eval_start;
+  logic [3:0] eval_x4;
+  logic [3:0] eval_y4;
+  logic [2:0] eval_log2;
+  logic eval_2n;
+  logic eval_nxn;
+  logic eval_tu;
+  logic eval_fallback;
+  cand_t eval_cand;
+  cand_t [3:0] eval_cand_nxn;
+  logic eval_done;
+  logic [DistW-1:0] hyp_dist;
+  logic [CostSumW-1:0] hyp_rate;
+  logic fin_start;
+  logic [DlAddrW-1:0] fin_dl_addr;
+  logic [2:0] fin_split_count;
+  logic [3:0] fin_split_bits;
+  logic fin_done;
+  logic [DlAddrW-1:0] fin_dl_next;
+  logic [DlAddrW-1:0] dl_count;
+  logic [DistW-1:0] ctu_dist;
+  logic [CostSumW-1:0] ctu_rate;
+  logic [NominalW-1:0] nominal;
+  logic split_hit;
+  logic fallback_hit;
+
+  tpz_tree_walk u_walk (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .start          (walk_running),
+      .luma_cols4     (luma_cols4),
+      .luma_rows4     (luma_rows4),
+      .cand_half      (cand_half_q),
+      .depth_min      (depth_min_q),
+      .depth_max      (depth_max_q),
+      .tu_split       (tu_split_q),
+      .guard_split    (guard_split_q),
+      .guard_fallback (guard_fallback_q),
+      .lambda         (lambda_q),
+      .split_cost0    (cost_q[CostSplitCu0]),
+      .split_cost1    (cost_q[CostSplitCu1]),
+      .cand_rd        (cand_rd),
+      .eval_start     (eval_start),
+      .eval_x4        (eval_x4),
+      .eval_y4        (eval_y4),
+      .eval_log2      (eval_log2),
+      .eval_2n        (eval_2n),
+      .eval_nxn       (eval_nxn),
+      .eval_tu        (eval_tu),
+      .eval_fallback  (eval_fallback),
+      .eval_cand      (eval_cand),
+      .eval_cand_nxn  (eval_cand_nxn),
+      .eval_done      (eval_done),
+      .hyp_dist       (hyp_dist),
+      .hyp_rate       (hyp_rate),
+      .fin_start      (fin_start),
+      .fin_dl_addr    (fin_dl_addr),
+      .fin_split_count(fin_split_count),
+      .fin_split_bits (fin_split_bits),
+      .fin_done       (fin_done),
+      .fin_dl_next    (fin_dl_next),
+      .done           (walk_done),
+      .dl_count       (dl_count),
+      .ctu_dist       (ctu_dist),
+      .ctu_rate       (ctu_rate),
+      .nominal        (nominal),
+      .split_hit      (split_hit),
+      .fallback_hit   (fallback_hit)
+  );
+
+  // Hypothesis evaluation
+  logic req_valid;
+  req_t req;
+  logic req_ready;
+  logic done_valid;
+  done_t done;
+  logic copy_valid;
+  logic [MapW-1:0] copy_from;
+  logic [MapW-1:0] copy_to;
+  comp_e copy_comp;
+  logic [3:0] copy_x4;
+  logic [3:0] copy_y4;
+  logic [2:0] copy_log2;
+  logic [3:0] pu_x4;
+  logic [3:0] pu_y4;
+  mode_t left_mode;
+  mode_t above_mode;
+  logic fill_valid;
+  logic [2:0] fill_log2;
+  logic [3:0][ModeW-1:0] fill_mode;
+  logic commit_req_valid;
+  logic commit_req_lane;
+  commit_t commit_req;
+  logic commit_req_ready;
   logic dl_wr_en;
   logic [DlAddrW-1:0] dl_wr_addr;
   dl_entry_t dl_wr_data;
-  logic [DlAddrW-1:0] dl_count;
 
-  tpz_tree_walk u_walk (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .start       (run_start),
-      .cols16      (cols16),
-      .rows16      (rows16),
-      .left_ctu    (left_ctu),
-      .cand_half   (cand_half_q),
-      .cost        (cfg.tables[bank_q].cost),
-      .cand_rd     (cand_rd),
-      .luma_valid  (luma_valid),
-      .luma_cu     (luma_cu),
-      .luma_mode   (luma_mode),
-      .luma_taken  (req_taken[CompY]),
-      .chroma_valid(chroma_valid),
-      .chroma_cu   (chroma_cu),
-      .chroma_mode (chroma_mode),
-      .chroma_taken(req_taken[2:1]),
-      .commit_valid(commit_valid),
-      .commit_comp (commit_comp),
-      .commit_cu   (commit_cu),
-      .commit_cbf  (commit_cbf),
-      .hdr_valid   (hdr_valid),
-      .hdr_cost    (hdr_cost),
-      .dl_wr_en    (dl_wr_en),
-      .dl_wr_addr  (dl_wr_addr),
-      .dl_wr_data  (dl_wr_data),
-      .dl_count    (dl_count),
-      .done        (walk_done)
+  tpz_tree_eval u_eval (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .lambda          (lambda_q),
+      .cost            (cost_q),
+      .fs_half         (cur_half),
+      .start           (eval_start),
+      .cu_x4           (eval_x4),
+      .cu_y4           (eval_y4),
+      .cu_log2         (eval_log2),
+      .has_2n          (eval_2n),
+      .has_nxn         (eval_nxn),
+      .tu_split        (eval_tu),
+      .fallback        (eval_fallback),
+      .cand            (eval_cand),
+      .cand_nxn        (eval_cand_nxn),
+      .eval_done       (eval_done),
+      .hyp_dist        (hyp_dist),
+      .hyp_rate        (hyp_rate),
+      .fin_start       (fin_start),
+      .fin_dl_addr     (fin_dl_addr),
+      .fin_split_count (fin_split_count),
+      .fin_split_bits  (fin_split_bits),
+      .fin_done        (fin_done),
+      .fin_dl_next     (fin_dl_next),
+      .req_valid       (req_valid),
+      .req             (req),
+      .req_ready       (req_ready),
+      .lanes_idle      (lanes_idle),
+      .done_valid      (done_valid),
+      .done            (done),
+      .copy_valid      (copy_valid),
+      .copy_from       (copy_from),
+      .copy_to         (copy_to),
+      .copy_comp       (copy_comp),
+      .copy_x4         (copy_x4),
+      .copy_y4         (copy_y4),
+      .copy_log2       (copy_log2),
+      .pu_x4           (pu_x4),
+      .pu_y4           (pu_y4),
+      .left_mode       (left_mode),
+      .above_mode      (above_mode),
+      .fill_valid      (fill_valid),
+      .fill_log2       (fill_log2),
+      .fill_mode       (fill_mode),
+      .commit_req_valid(commit_req_valid),
+      .commit_req_lane (commit_req_lane),
+      .commit_req      (commit_req),
+      .commit_req_ready(commit_req_ready),
+      .dl_wr_en        (dl_wr_en),
+      .dl_wr_addr      (dl_wr_addr),
+      .dl_wr_data      (dl_wr_data)
   );
 
-  // Job requests of the three components
-  logic [NumComps-1:0] req_valid;
-  logic [NumComps-1:0][3:0] req_x4;
-  logic [NumComps-1:0][3:0] req_y4;
-  logic [NumComps-1:0][2:0] req_log2;
-  logic [NumComps-1:0][ModeW-1:0] req_mode;
-  logic [NumComps-1:0][CuW-1:0] req_cu;
-
-  always_comb begin
-    req_valid[CompY] = luma_valid;
-    req_cu[CompY]    = luma_cu;
-    req_mode[CompY]  = luma_mode;
-    req_x4[CompY]    = {luma_cu[2], luma_cu[0], 2'b00};
-    req_y4[CompY]    = {luma_cu[3], luma_cu[1], 2'b00};
-    req_log2[CompY]  = 3'd4;
-    for (int c = 1; c < NumComps; c++) begin
-      req_valid[c] = chroma_valid[c-1];
-      req_cu[c]    = chroma_cu[c-1];
-      req_mode[c]  = chroma_mode[c-1];
-      req_x4[c]    = {1'b0, chroma_cu[c-1][2], chroma_cu[c-1][0], 1'b0};
-      req_y4[c]    = {1'b0, chroma_cu[c-1][3], chroma_cu[c-1][1], 1'b0};
-      req_log2[c]  = 3'd3;
-    end
-  end
-
-  tpz_tree_sched u_sched (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .ctu_start    (ctu_start),
-      .issue_enable (rdo_sent && state == StRun),
-      .tag          (desc_q.tag),
-      .qp           (desc_q.qp),
-      .fs_half      (cur_half),
-      .bit_depth_10 (bit_depth_10_q),
-      .left_ctu     (left_ctu),
-      .above_ctu    (above_ctu),
-      .luma_cols4   (luma_cols4),
-      .luma_rows4   (luma_rows4),
-      .chroma_cols4 (chroma_cols4),
-      .chroma_rows4 (chroma_rows4),
-      .req_valid    (req_valid),
-      .req_x4       (req_x4),
-      .req_y4       (req_y4),
-      .req_log2     (req_log2),
-      .req_mode     (req_mode),
-      .req_cu       (req_cu),
-      .req_taken    (req_taken),
-      .win_x4       (win_x4),
-      .win_y4       (win_y4),
-      .win_left     (win_left),
-      .win_above    (win_above),
-      .win_corner   (win_corner),
-      .job0         (job0),
-      .job1         (job1),
-      .result0      (result0),
-      .result1      (result1),
-      .commit_valid (commit_valid),
-      .commit_lane  (commit_lane),
-      .commit_comp  (commit_comp),
-      .commit_x4    (commit_x4),
-      .commit_y4    (commit_y4),
-      .commit_log2  (commit_log2),
-      .commit_cu    (commit_cu),
-      .commit_cbf   (commit_cbf),
-      .commit_sse   (commit_sse),
-      .commit_rate  (commit_rate),
-      .commit_bottom(commit_bottom),
-      .commit_right (commit_right)
+  tpz_tree_modes u_modes (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .ctu_start (state == StSetup),
+      .ctu_end   (state == StDrain && lanes_idle && commits_idle),
+      .left_ctu  (desc_q.ctu_x != '0),
+      .fill_valid(fill_valid),
+      .fill_x4   (pu_x4),
+      .fill_y4   (pu_y4),
+      .fill_log2 (fill_log2),
+      .fill_mode (fill_mode),
+      .pu_x4     (pu_x4),
+      .pu_y4     (pu_y4),
+      .left_mode (left_mode),
+      .above_mode(above_mode)
   );
 
-  // Final store
+  // Lanes and edges
+  logic ref_valid;
+  // The edge maps take only the position fields of a request
+  /* verilator lint_off UNUSEDSIGNAL */
+  req_t ref_req;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [MaxRefs-1:0][SampleW-1:0] ref_samples;
+  logic [MaxRefs-1:0] ref_avail;
+  logic edge_valid;
+  logic [MapW-1:0] edge_map;
+  comp_e edge_comp;
+  logic [3:0] edge_x4;
+  logic [3:0] edge_y4;
+  logic [2:0] edge_log2;
+  logic [31:0][SampleW-1:0] edge_bottom;
+  logic [31:0][SampleW-1:0] edge_right;
+
+  tpz_tree_lanes u_lanes (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .tag             (desc_q.tag),
+      .qp              (desc_q.qp),
+      .bit_depth_10    (bit_depth_10_q),
+      .req_valid       (req_valid),
+      .req             (req),
+      .req_ready       (req_ready),
+      .ref_valid       (ref_valid),
+      .ref_req         (ref_req),
+      .ref_samples     (ref_samples),
+      .ref_avail       (ref_avail),
+      .job0            (job0),
+      .job1            (job1),
+      .result0         (result0),
+      .result1         (result1),
+      .commit0         (commit0),
+      .commit1         (commit1),
+      .done_valid      (done_valid),
+      .done            (done),
+      .edge_valid      (edge_valid),
+      .edge_map        (edge_map),
+      .edge_comp       (edge_comp),
+      .edge_x4         (edge_x4),
+      .edge_y4         (edge_y4),
+      .edge_log2       (edge_log2),
+      .edge_bottom     (edge_bottom),
+      .edge_right      (edge_right),
+      .commit_req_valid(commit_req_valid),
+      .commit_req_lane (commit_req_lane),
+      .commit_req      (commit_req),
+      .commit_req_ready(commit_req_ready),
+      .idle            (lanes_idle),
+      .commits_idle    (commits_idle)
+  );
+
+  tpz_tree_edge u_edge (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .load_start    (state == StSetup),
+      .store_start   (state == StDrain && lanes_idle && commits_idle),
+      .busy          (edge_busy),
+      .ctu_x         (desc_q.ctu_x),
+      .left_ctu      (left_ctu),
+      .above_ctu     (above_ctu),
+      .luma_cols4    (luma_cols4),
+      .luma_rows4    (luma_rows4),
+      .chroma_cols4  (chroma_cols4),
+      .chroma_rows4  (chroma_rows4),
+      .ref_valid     (ref_valid),
+      .ref_comp      (ref_req.comp),
+      .ref_x4        (ref_req.x4),
+      .ref_y4        (ref_req.y4),
+      .ref_log2      (ref_req.log2),
+      .ref_src       (ref_req.src),
+      .ref_cu_x4     (ref_req.cu_x4),
+      .ref_cu_y4     (ref_req.cu_y4),
+      .ref_cu_log2   (ref_req.cu_log2),
+      .ref_trial     (ref_req.trial),
+      .ref_trial_src (ref_req.trial_src),
+      .ref_trial_x4  (ref_req.trial_x4),
+      .ref_trial_y4  (ref_req.trial_y4),
+      .ref_trial_log2(ref_req.trial_log2),
+      .ref_samples   (ref_samples),
+      .ref_avail     (ref_avail),
+      .edge_valid    (edge_valid),
+      .edge_map      (edge_map),
+      .edge_comp     (edge_comp),
+      .edge_x4       (edge_x4),
+      .edge_y4       (edge_y4),
+      .edge_log2     (edge_log2),
+      .edge_bottom   (edge_bottom),
+      .edge_right    (edge_right),
+      .copy_valid    (copy_valid),
+      .copy_from     (copy_from),
+      .copy_to       (copy_to),
+      .copy_comp     (copy_comp),
+      .copy_x4       (copy_x4),
+      .copy_y4       (copy_y4),
+      .copy_log2     (copy_log2)
+  );
+
+  // Final store and decision list
   tpz_tree_fs u_fs (
       .clk       (clk),
       .rst_n     (rst_n),
       .fs_wr0    (fs_wr0),
       .fs_wr1    (fs_wr1),
       .fs_rd     (fs_rd),
-      .mark_valid(commit_valid),
-      .mark_half (cur_half),
-      .mark_lane (commit_lane),
-      .mark_comp (commit_comp),
-      .mark_x4   (commit_x4),
-      .mark_y4   (commit_y4),
-      .mark_log2 (commit_log2),
       .dl_wr_en  (dl_wr_en),
       .dl_wr_half(cur_half),
       .dl_wr_addr(dl_wr_addr),
       .dl_wr_data(dl_wr_data)
   );
 
-  // CTU distortion and rate
-  logic [CtuDistW-1:0] dist_acc;
-  logic [RateW-1:0] rate_acc;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || take) begin
-      dist_acc <= '0;
-      rate_acc <= '0;
-    end else begin
-      dist_acc <= dist_acc + (commit_valid ? CtuDistW'(commit_sse) : '0);
-      rate_acc <= rate_acc + (commit_valid ? commit_rate : '0) + (hdr_valid ? RateW'(hdr_cost) : '0);
-    end
-  end
-
-  // Handover to tpz_out
+  // Half ownership
   // tpz_out frees halves in the order it took them, and the halves alternate,
   // so the released half toggles and the read select at release is not used.
   always_ff @(posedge clk) begin
@@ -379,17 +477,21 @@ module tpz_tree
     end
   end
 
+  // Handover to tpz_out
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ctu_out.valid <= 1'b0;
       ctu_out.info  <= '0;
-    end else if (state == StStore && !planes_busy && !ctu_out.valid) begin
-      ctu_out.valid           <= 1'b1;
-      ctu_out.info.desc       <= desc_q;
-      ctu_out.info.fs_half    <= cur_half;
-      ctu_out.info.dl_count   <= dl_count;
-      ctu_out.info.distortion <= dist_acc;
-      ctu_out.info.rate       <= rate_acc;
+    end else if (state == StStore && !edge_busy && !ctu_out.valid) begin
+      ctu_out.valid                   <= 1'b1;
+      ctu_out.info.desc               <= desc_q;
+      ctu_out.info.fs_half            <= cur_half;
+      ctu_out.info.dl_count           <= dl_count;
+      ctu_out.info.distortion         <= CtuDistW'(ctu_dist);
+      ctu_out.info.rate               <= RateW'(ctu_rate);
+      ctu_out.info.nominal            <= nominal;
+      ctu_out.info.guard_split_hit    <= split_hit;
+      ctu_out.info.guard_fallback_hit <= fallback_hit;
     end else if (ctu_out.valid && ctu_out.ready) begin
       ctu_out.valid <= 1'b0;
     end

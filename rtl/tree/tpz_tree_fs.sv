@@ -1,8 +1,7 @@
 // Final CTU store and decision list, two halves of two lane banks each.
 // The lanes write one half while tpz_out reads the other, so every RAM sees
 // either writes or reads in a cycle and a single port is enough. A bank bit
-// per 4x4 block and component names the lane that wrote the final word, and
-// reads return that bank.
+// per store word names the lane that wrote it last, and reads return that bank.
 module tpz_tree_fs
   import tpz_pkg::*;
 (
@@ -12,15 +11,6 @@ module tpz_tree_fs
     tpz_fs_wr_if.store fs_wr0,
     tpz_fs_wr_if.store fs_wr1,
     tpz_fs_rd_if.store fs_rd,
-
-    // Bank bits of a finished block
-    input logic        mark_valid,
-    input logic        mark_half,
-    input logic        mark_lane,
-    input comp_e       mark_comp,
-    input logic  [3:0] mark_x4,
-    input logic  [3:0] mark_y4,
-    input logic  [2:0] mark_log2,
 
     // Decision list writes
     input logic                    dl_wr_en,
@@ -44,32 +34,16 @@ module tpz_tree_fs
   assign wr_recon = {fs_wr1.recon, fs_wr0.recon};
   assign wr_levels = {fs_wr1.levels, fs_wr0.levels};
 
-  // Bank bits, one per store word
+  // Bank bits, one per store word, set by every lane write
   logic [NumHalves-1:0][FsWords-1:0] bank_bit;
-  logic [FsWords-1:0] mark_hit;
-  logic [3:0] mark_span;
-
-  assign mark_span = 4'd1 << (mark_log2 - 3'd2);
-
-  for (genvar a = 0; a < FsWords; a++) begin : g_mark
-    localparam int unsigned Col = a < FsCbBase ? a % 16 : (a - (a < FsCrBase ? FsCbBase : FsCrBase)) % 8;
-    localparam int unsigned Row = a < FsCbBase ? a / 16 : (a - (a < FsCrBase ? FsCbBase : FsCrBase)) / 8;
-    localparam comp_e Comp = a < FsCbBase ? CompY : (a < FsCrBase ? CompCb : CompCr);
-
-    logic [4:0] col_offset;
-    logic [4:0] row_offset;
-
-    assign col_offset = 5'(Col) - {1'b0, mark_x4};
-    assign row_offset = 5'(Row) - {1'b0, mark_y4};
-    assign mark_hit[a] = mark_comp == Comp && !col_offset[4] && col_offset[3:0] < mark_span
-        && !row_offset[4] && row_offset[3:0] < mark_span;
-  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       bank_bit <= '0;
-    end else if (mark_valid) begin
-      bank_bit[mark_half] <= (bank_bit[mark_half] & ~mark_hit) | (mark_lane ? mark_hit : '0);
+    end else begin
+      for (int b = 0; b < NumLanes; b++) begin
+        if (wr_en[b]) bank_bit[wr_half[b]][wr_addr[b]] <= b != 0;
+      end
     end
   end
 

@@ -1,308 +1,422 @@
-// Z-order walk over the CUs of one CTU and their decisions.
-// The walk reads the candidate entry of every CU inside the picture, decides
-// its luma mode, costs the CU syntax against the true MPMs and offers the luma
-// job. A CU's chroma jobs are offered in z-order once its luma is decided, and
-// the decision list is written in coding order as each CU's results complete.
+// CU quadtree walk of one CTU with a per-depth stack, in post-order.
+// On entering a CU we read the guard, its candidate entries and add its
+// nominal cost, exactly as the pre-order walk would. Its children are decided
+// first, then its unsplit hypotheses are evaluated, and the split decision
+// either keeps the children or finalizes the unsplit winner over them.
 module tpz_tree_walk
   import tpz_pkg::*;
+  import tpz_tree_pkg::*;
 #(
-    localparam int unsigned NumCus = 16,
-    localparam int unsigned CuW = 4,
-    localparam int unsigned PtrW = CuW + 1,
-    localparam int unsigned HdrCostW = 12,
-    localparam logic [PuIdxW-1:0] PuBase = PuIdxW'(5)
+    localparam int unsigned NomW = 20
 ) (
     input logic clk,
     input logic rst_n,
 
-    input logic                           start,
-    input logic [         2:0]            cols16,
-    input logic [         2:0]            rows16,
-    input logic                           left_ctu,
-    input logic                           cand_half,
-    // Only the CU syntax costs are read here
-    /* verilator lint_off UNUSEDSIGNAL */
-    input logic [NumCosts-1:0][CostW-1:0] cost,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input logic       start,
+    input logic [5:0] luma_cols4,
+    input logic [5:0] luma_rows4,
+    input logic       cand_half,
+
+    // Settings of the picture
+    input logic  [    DepthW-1:0] depth_min,
+    input logic  [    DepthW-1:0] depth_max,
+    input logic                   tu_split,
+    input logic  [    GuardW-1:0] guard_split,
+    input logic  [    GuardW-1:0] guard_fallback,
+    input logic  [LambdaRdoW+3:0] lambda,
+    input cost_t                  split_cost0,
+    input cost_t                  split_cost1,
 
     tpz_cand_rd_if.reader cand_rd,
 
-    // Luma job offer
-    output logic            luma_valid,
-    output logic  [CuW-1:0] luma_cu,
-    output mode_t           luma_mode,
-    input  logic            luma_taken,
+    // Evaluation of unsplit hypotheses
+    output logic                 eval_start,
+    output logic  [         3:0] eval_x4,
+    output logic  [         3:0] eval_y4,
+    output logic  [         2:0] eval_log2,
+    output logic                 eval_2n,
+    output logic                 eval_nxn,
+    output logic                 eval_tu,
+    output logic                 eval_fallback,
+    output cand_t                eval_cand,
+    output cand_t [         3:0] eval_cand_nxn,
+    input  logic                 eval_done,
+    input  logic  [   DistW-1:0] hyp_dist,
+    input  logic  [CostSumW-1:0] hyp_rate,
 
-    // Chroma job offers, Cb then Cr
-    output logic [1:0]            chroma_valid,
-    output logic [1:0][  CuW-1:0] chroma_cu,
-    output logic [1:0][ModeW-1:0] chroma_mode,
-    input  logic [1:0]            chroma_taken,
+    output logic               fin_start,
+    output logic [DlAddrW-1:0] fin_dl_addr,
+    output logic [        2:0] fin_split_count,
+    output logic [        3:0] fin_split_bits,
+    input  logic               fin_done,
+    input  logic [DlAddrW-1:0] fin_dl_next,
 
-    // Results
-    input logic            commit_valid,
-    input comp_e           commit_comp,
-    input logic  [CuW-1:0] commit_cu,
-    input logic            commit_cbf,
-
-    // CU syntax cost
-    output logic                hdr_valid,
-    output logic [HdrCostW-1:0] hdr_cost,
-
-    // Decision list
-    output logic                    dl_wr_en,
-    output logic      [DlAddrW-1:0] dl_wr_addr,
-    output dl_entry_t               dl_wr_data,
-    output logic      [DlAddrW-1:0] dl_count,
-    output logic                    done
+    // CTU result
+    output logic                done,
+    output logic [ DlAddrW-1:0] dl_count,
+    output logic [   DistW-1:0] ctu_dist,
+    output logic [CostSumW-1:0] ctu_rate,
+    output logic [NominalW-1:0] nominal,
+    output logic                split_hit,
+    output logic                fallback_hit
 );
 
-  // Row and column of a 16x16 CU from its z-scan index
-  function automatic logic [3:0] cu_pos(input logic [CuW-1:0] cu);
-    return {cu[3], cu[1], cu[2], cu[0]};
-  endfunction
+  localparam int unsigned NumFrames = 4;
+  localparam logic [NomW-1:0] DecisionCost = NomW'(4);
 
-  logic running;
-  logic [PtrW-1:0] walk_ptr;
-  logic read_pending;
-  logic [CuW-1:0] read_cu;
-  logic released;
-  logic [1:0][PtrW-1:0] chroma_ptr;
-  logic [PtrW-1:0] dl_ptr;
-  logic dl_phase;
+  typedef enum logic [3:0] {
+    StIdle,
+    StEnter,
+    StRead,
+    StReadWait,
+    StCost,
+    StPost,
+    StEval,
+    StJudge,
+    StDecide,
+    StFin,
+    StReturn,
+    StRelease
+  } state_e;
 
-  mode_t cu_mode[NumCus];
-  logic [NumCus-1:0] luma_done;
-  logic [NumCus-1:0] cb_done;
-  logic [NumCus-1:0] cr_done;
-  logic [NumCus-1:0] cbf_luma;
-  logic [NumCus-1:0] cbf_cb;
-  logic [NumCus-1:0] cbf_cr;
+  typedef struct packed {
+    logic [3:0] x4;
+    logic [3:0] y4;
+    logic [1:0] child;
+    logic has_2n;
+    logic has_nxn;
+    logic explore;
+    logic fallback;
+    logic tu;
+    logic coded;
+    cand_t cand;
+    logic [2:0] pend_count;
+    logic [3:0] pend_bits;
+    logic [DlAddrW-1:0] dl_start;
+    logic [DistW-1:0] split_dist;
+    logic [CostSumW-1:0] split_rate;
+  } frame_t;
 
-  // Luma modes along the left and top edges, in 4-sample units
-  mode_t mode_left[16];
-  mode_t mode_above[16];
-
-  function automatic logic coded(input logic [CuW-1:0] cu, input logic [2:0] cols,
-                                 input logic [2:0] rows);
-    logic [3:0] pos;
-    pos = cu_pos(cu);
-    return {1'b0, pos[1:0]} < cols && {1'b0, pos[3:2]} < rows;
-  endfunction
-
-  // Candidate reads
-  logic read_now;
-
-  assign read_now = running && !walk_ptr[CuW] && coded(
-      walk_ptr[CuW-1:0], cols16, rows16
-  ) && !read_pending && !luma_valid;
-
-  assign cand_rd.en = read_now;
-  assign cand_rd.half = cand_half;
-  assign cand_rd.pu = PuBase + PuIdxW'(walk_ptr[CuW-1:0]);
-  assign cand_rd.release_valid = running && walk_ptr[CuW] && !read_pending && !released;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      running      <= 1'b0;
-      walk_ptr     <= '0;
-      read_pending <= 1'b0;
-      read_cu      <= '0;
-      released     <= 1'b0;
-    end else if (start) begin
-      running      <= 1'b1;
-      walk_ptr     <= '0;
-      read_pending <= 1'b0;
-      released     <= 1'b0;
-    end else begin
-      read_pending <= read_now;
-      if (read_now) read_cu <= walk_ptr[CuW-1:0];
-      if (running && !walk_ptr[CuW] && (read_now || !coded(
-              walk_ptr[CuW-1:0], cols16, rows16
-          ))) begin
-        walk_ptr <= walk_ptr + 1'b1;
-      end
-      if (cand_rd.release_valid) released <= 1'b1;
-      if (done) running <= 1'b0;
-    end
-  end
-
-  // Luma decision and CU syntax cost
-  // The first candidate is the decision, so the count is not needed yet
+  state_e state;
+  frame_t frame[NumFrames];
+  logic [1:0] depth;
+  // The current frame's child index is read through its children's parent
   /* verilator lint_off UNUSEDSIGNAL */
-  cand_t cand;
+  frame_t cur;
   /* verilator lint_on UNUSEDSIGNAL */
-  mode_t decided;
-  logic [3:0] read_pos;
-  mode_t left_mode;
-  mode_t above_mode;
-  logic [2:0][ModeW-1:0] mpm;
-  logic [HdrCostW-1:0] split_cost;
-  logic [HdrCostW-1:0] mode_cost;
-  logic [2:0] split_count;
-  logic [1:0] split_ones;
+  cand_t [3:0] nxn_cand;
+  logic [2:0] read_index;
+  logic [NomW-1:0] nom;
+  logic [2:0] pend_count;
+  logic [3:0] pend_bits;
+  logic [DlAddrW-1:0] dl_ptr;
+  logic [DistW-1:0] ret_dist;
+  logic [CostSumW-1:0] ret_rate;
 
-  // The split flags coded before a 16x16 CU are the CTU flag before the first
-  // CU, a quadrant flag before the first CU of a quadrant, each only when the
-  // block lies wholly inside the picture, and the CU's own zero.
-  function automatic logic [2:0] split_flags(input logic [CuW-1:0] cu, input logic [2:0] cols,
-                                             input logic [2:0] rows);
-    logic ctu_flag;
-    logic quad_flag;
-    ctu_flag  = cu == '0 && cols == 3'd4 && rows == 3'd4;
-    quad_flag = cu[1:0] == 2'b00 && {cu[2], 1'b0} + 2'd2 <= cols && {cu[3], 1'b0} + 2'd2 <= rows;
-    return {1'b0, ctu_flag} + {1'b0, quad_flag} + 3'd1;
+  assign cur = frame[depth];
+
+  // Chain cost of one dependent block
+  function automatic logic [NomW-1:0] chain(input logic [2:0] log2);
+    case (log2)
+      3'd2: return NomW'(9);
+      3'd3: return NomW'(30);
+      3'd4: return NomW'(66);
+      default: return NomW'(212);
+    endcase
   endfunction
 
-  assign cand = cand_rd.rdata;
-  assign decided = cand.mode[0];
-  assign read_pos = cu_pos(read_cu);
-  assign left_mode = (read_pos[1:0] != 2'd0 || left_ctu) ? mode_left[{read_pos[3:2], 2'b00}] : ModeDc;
-  assign above_mode = (read_pos[3:2] != 2'd0) ? mode_above[{read_pos[1:0], 2'b00}] : ModeDc;
-  assign mpm = mpm_list(left_mode, above_mode);
+  function automatic logic [7:0] zscan(input logic [3:0] ux, input logic [3:0] uy);
+    return {uy[3], ux[3], uy[2], ux[2], uy[1], ux[1], uy[0], ux[0]};
+  endfunction
+
+  // Geometry of the CU being entered
+  logic [2:0] enter_log2;
+  logic [4:0] enter_units;
+  logic enter_inside;
+  logic enter_outside;
+  logic guard_split_now;
+  logic guard_fallback_now;
+
+  assign enter_log2 = 3'd6 - {1'b0, depth};
+  assign enter_units = 5'd16 >> depth;
+  assign enter_inside = {2'b00, cur.x4} + {1'b0, enter_units} <= luma_cols4
+      && {2'b00, cur.y4} + {1'b0, enter_units} <= luma_rows4;
+  assign enter_outside = {2'b00, cur.x4} >= luma_cols4 || {2'b00, cur.y4} >= luma_rows4;
+  assign guard_split_now = nom >= NomW'(guard_split);
+  assign guard_fallback_now = nom >= NomW'(guard_fallback);
+
+  // Candidate reads: the 2Nx2N PU, then the four NxN PUs
+  logic [PuIdxW-1:0] read_pu;
 
   always_comb begin
-    split_count = split_flags(read_cu, cols16, rows16);
-    split_ones = 2'(split_count - 3'd1);
-    split_cost = HdrCostW'(cost[CostSplitCu0])
-        + (split_ones[0] ? HdrCostW'(cost[CostSplitCu1]) : '0)
-        + (split_ones[1] ? HdrCostW'({cost[CostSplitCu1], 1'b0}) : '0);
-    if (decided == mpm[0])
-      mode_cost = HdrCostW'(cost[CostPrevFlag1]) + HdrCostW'(cost[CostMpmIdx0]);
-    else if (decided == mpm[1])
-      mode_cost = HdrCostW'(cost[CostPrevFlag1]) + HdrCostW'(cost[CostMpmIdx1]);
-    else if (decided == mpm[2])
-      mode_cost = HdrCostW'(cost[CostPrevFlag1]) + HdrCostW'(cost[CostMpmIdx2]);
-    else mode_cost = HdrCostW'(cost[CostPrevFlag0]) + HdrCostW'(cost[CostRemMode]);
+    logic [7:0] z;
+    logic [1:0] pu_index;
+    pu_index = '0;
+    if (read_index == 3'd0) begin
+      z = zscan(cur.x4, cur.y4);
+      case (depth)
+        2'd0: read_pu = PuIdxW'(0);
+        2'd1: read_pu = PuIdxW'(1) + PuIdxW'(z >> 6);
+        2'd2: read_pu = PuIdxW'(5) + PuIdxW'(z >> 4);
+        default: read_pu = PuIdxW'(21) + PuIdxW'(z >> 2);
+      endcase
+    end else begin
+      pu_index = 2'(read_index - 3'd1);
+      z = zscan(cur.x4 + {3'b000, pu_index[0]}, cur.y4 + {3'b000, pu_index[1]});
+      read_pu = PuIdxW'(85) + PuIdxW'(z);
+    end
   end
+
+  logic read_en;
+  logic read_last;
+
+  assign read_en = state == StRead;
+  assign read_last = read_index == (cur.has_nxn ? 3'd4 : 3'd0) || (!cur.has_2n && read_index == 3'd4);
+  assign cand_rd.en = read_en;
+  assign cand_rd.half = cand_half;
+  assign cand_rd.pu = read_pu;
+  assign cand_rd.release_valid = state == StRelease;
+
+  // Nominal cost of the unsplit hypotheses on entry
+  logic [NomW-1:0] entry_cost;
+
+  function automatic logic [NomW-1:0] max_cost(input logic [NomW-1:0] a, input logic [NomW-1:0] b);
+    return a > b ? a : b;
+  endfunction
+
+  always_comb begin
+    logic [2:0] l;
+    logic [2:0] chroma_log2;
+    logic [NomW-1:0] blocks;
+    logic [NomW-1:0] chains;
+    logic [NomW-1:0] beats;
+    l = enter_log2 == 3'd6 ? 3'd5 : enter_log2;
+    blocks = enter_log2 == 3'd6 ? NomW'(4) : NomW'(1);
+    chroma_log2 = l == 3'd3 ? 3'd2 : l - 3'd1;
+    chains = blocks;
+    if (cur.tu && l >= 3'd4) begin
+      chroma_log2 = l - 3'd2;
+      chains = blocks << 2;
+    end
+    beats = NomW'(1) << (2 * (chroma_log2 - 3'd2));
+    entry_cost = '0;
+    if (cur.has_2n) begin
+      if (cur.fallback) begin
+        entry_cost = blocks * chain(l) + DecisionCost + blocks * chain(chroma_log2) + DecisionCost;
+      end else begin
+        entry_cost = blocks * max_cost(chain(l), cur.tu ? chain(l - 3'd1) << 2 : '0) +
+            DecisionCost + chains * max_cost(chain(chroma_log2), NomW'(5) * beats) + DecisionCost;
+      end
+    end
+    if (cur.has_nxn) begin
+      entry_cost = entry_cost + ((chain(3'd2) + DecisionCost) << 2) + chain(3'd2) + DecisionCost;
+    end
+  end
+
+  // Split decision
+  logic [JW-1:0] j_unsplit;
+  logic [JW-1:0] j_split;
+  logic hyp_any;
+
+  assign hyp_any = cur.has_2n || cur.has_nxn;
+
+  always_ff @(posedge clk) begin
+    if (state == StJudge) begin
+      j_unsplit <= rd_cost(hyp_dist, hyp_rate + CostSumW'(split_cost0), lambda);
+      j_split   <= rd_cost(cur.split_dist, cur.split_rate + CostSumW'(split_cost1), lambda);
+    end
+  end
+
+  // Walk
+  logic keep_unsplit;
+
+  assign keep_unsplit = !cur.explore || j_unsplit <= j_split;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      luma_valid <= 1'b0;
-      hdr_valid  <= 1'b0;
+      state <= StIdle;
+      depth <= '0;
+      done <= 1'b0;
+      eval_start <= 1'b0;
+      fin_start <= 1'b0;
     end else begin
-      hdr_valid <= read_pending;
-      if (read_pending) luma_valid <= 1'b1;
-      else if (luma_taken) luma_valid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (read_pending) begin
-      luma_cu <= read_cu;
-      luma_mode <= decided;
-      cu_mode[read_cu] <= decided;
-      hdr_cost <= split_cost + mode_cost + HdrCostW'(cost[CostChromaDm]) + HdrCostW'(cost[CostSplitTu0]);
-      for (int k = 0; k < 4; k++) begin
-        mode_left[{read_pos[3:2], 2'(k)}]  <= decided;
-        mode_above[{read_pos[1:0], 2'(k)}] <= decided;
-      end
-    end
-  end
-
-  // Chroma offers follow the luma decisions in z-order
-  always_comb begin
-    for (int c = 0; c < 2; c++) begin
-      chroma_cu[c] = chroma_ptr[c][CuW-1:0];
-      chroma_mode[c] = cu_mode[chroma_ptr[c][CuW-1:0]];
-      chroma_valid[c] = running && !chroma_ptr[c][CuW] &&
-          coded(chroma_ptr[c][CuW-1:0], cols16, rows16) && luma_done[chroma_ptr[c][CuW-1:0]];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || start) begin
-      chroma_ptr <= '0;
-    end else begin
-      for (int c = 0; c < 2; c++) begin
-        if (running && !chroma_ptr[c][CuW] && (chroma_taken[c] || !coded(
-                chroma_ptr[c][CuW-1:0], cols16, rows16
-            ))) begin
-          chroma_ptr[c] <= chroma_ptr[c] + 1'b1;
+      done <= 1'b0;
+      eval_start <= 1'b0;
+      fin_start <= 1'b0;
+      case (state)
+        StIdle: begin
+          if (start) begin
+            depth <= '0;
+            frame[0] <= '0;
+            nom <= '0;
+            split_hit <= 1'b0;
+            fallback_hit <= 1'b0;
+            pend_count <= '0;
+            pend_bits <= '0;
+            dl_ptr <= '0;
+            state <= StEnter;
+          end
         end
-      end
-    end
-  end
 
-  // Results per CU
-  always_ff @(posedge clk) begin
-    if (!rst_n || start) begin
-      luma_done <= '0;
-      cb_done   <= '0;
-      cr_done   <= '0;
-    end else if (commit_valid) begin
-      case (commit_comp)
-        CompY:   luma_done[commit_cu] <= 1'b1;
-        CompCb:  cb_done[commit_cu] <= 1'b1;
-        CompCr:  cr_done[commit_cu] <= 1'b1;
-        default: ;
+        StEnter: begin
+          if (enter_outside) begin
+            ret_dist <= '0;
+            ret_rate <= '0;
+            state <= StReturn;
+          end else begin
+            logic has_2n;
+            logic has_nxn;
+            logic explore;
+            has_2n  = enter_inside && 3'(depth) >= depth_min;
+            has_nxn = enter_inside && depth == 2'd3 && depth_max == 3'd4;
+            explore = !enter_inside || (depth != 2'd3 && 3'(depth) < depth_max);
+            if (guard_split_now) split_hit <= 1'b1;
+            if (guard_fallback_now) fallback_hit <= 1'b1;
+            if (guard_fallback_now && (has_2n || has_nxn)) begin
+              explore = 1'b0;
+              if (has_2n) has_nxn = 1'b0;
+            end
+            frame[depth].has_2n <= has_2n;
+            frame[depth].has_nxn <= has_nxn;
+            frame[depth].explore <= explore;
+            frame[depth].fallback <= guard_fallback_now;
+            frame[depth].tu <= tu_split && !guard_split_now && !guard_fallback_now && !has_nxn;
+            frame[depth].coded <= enter_inside && depth != 2'd3;
+            frame[depth].pend_count <= pend_count;
+            frame[depth].pend_bits <= pend_bits;
+            frame[depth].dl_start <= dl_ptr;
+            frame[depth].split_dist <= '0;
+            frame[depth].split_rate <= '0;
+            frame[depth].cand <= '0;
+            read_index <= has_2n ? 3'd0 : 3'd1;
+            state <= (has_2n || has_nxn) ? StRead : StCost;
+          end
+        end
+
+        StRead: begin
+          state <= StReadWait;
+        end
+        StReadWait: begin
+          if (read_index == 3'd0) frame[depth].cand <= cand_rd.rdata;
+          else nxn_cand[read_index[1:0]-2'd1] <= cand_rd.rdata;
+          if (read_last) begin
+            state <= StCost;
+          end else begin
+            read_index <= read_index + 3'd1;
+            state <= StRead;
+          end
+        end
+
+        StCost: begin
+          nom <= nom + entry_cost;
+          if (cur.explore) begin
+            if (cur.coded) begin
+              pend_bits[pend_count[1:0]] <= 1'b1;
+              pend_count <= pend_count + 3'd1;
+            end
+            frame[depth+2'd1] <= '0;
+            frame[depth+2'd1].x4 <= cur.x4;
+            frame[depth+2'd1].y4 <= cur.y4;
+            depth <= depth + 2'd1;
+            state <= StEnter;
+          end else begin
+            state <= StEval;
+            eval_start <= 1'b1;
+          end
+        end
+
+        StPost: begin
+          if (hyp_any) begin
+            nom <= nom + DecisionCost;
+            eval_start <= 1'b1;
+            state <= StEval;
+          end else begin
+            ret_dist <= cur.split_dist;
+            ret_rate <= cur.split_rate + (cur.coded ? CostSumW'(split_cost1) : '0);
+            state <= StReturn;
+          end
+        end
+
+        StEval: begin
+          if (eval_done) state <= StJudge;
+        end
+        StJudge: begin
+          state <= StDecide;
+        end
+        StDecide: begin
+          if (keep_unsplit) begin
+            ret_dist <= hyp_dist;
+            ret_rate <= hyp_rate + (cur.coded ? CostSumW'(split_cost0) : '0);
+            fin_start <= 1'b1;
+            state <= StFin;
+          end else begin
+            ret_dist <= cur.split_dist;
+            ret_rate <= cur.split_rate + CostSumW'(split_cost1);
+            state <= StReturn;
+          end
+        end
+        StFin: begin
+          if (fin_done) begin
+            dl_ptr <= fin_dl_next;
+            pend_count <= '0;
+            pend_bits <= '0;
+            state <= StReturn;
+          end
+        end
+
+        StReturn: begin
+          if (depth == 2'd0) begin
+            ctu_dist <= ret_dist;
+            ctu_rate <= ret_rate;
+            dl_count <= dl_ptr;
+            state <= StRelease;
+          end else begin
+            logic [1:0] parent;
+            logic [3:0] half;
+            parent = depth - 2'd1;
+            half   = 4'd8 >> parent;
+            frame[parent].split_dist <= frame[parent].split_dist + ret_dist;
+            frame[parent].split_rate <= frame[parent].split_rate + ret_rate;
+            if (frame[parent].child == 2'd3) begin
+              depth <= parent;
+              state <= StPost;
+            end else begin
+              frame[parent].child <= frame[parent].child + 2'd1;
+              frame[depth] <= '0;
+              frame[depth].x4 <= frame[parent].x4 + ((frame[parent].child == 2'd0 || frame[parent].child == 2'd2) ? half : 4'd0);
+              frame[depth].y4 <= frame[parent].y4 + (frame[parent].child != 2'd0 ? half : 4'd0);
+              state <= StEnter;
+            end
+          end
+        end
+
+        StRelease: begin
+          done  <= 1'b1;
+          state <= StIdle;
+        end
+        default: state <= StIdle;
       endcase
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (commit_valid) begin
-      case (commit_comp)
-        CompY:   cbf_luma[commit_cu] <= commit_cbf;
-        CompCb:  cbf_cb[commit_cu] <= commit_cbf;
-        CompCr:  cbf_cr[commit_cu] <= commit_cbf;
-        default: ;
-      endcase
-    end
-  end
-
-  // Decision list: a CU entry, then its transform tree
-  logic [CuW-1:0] dl_cu;
-  logic [3:0] dl_pos;
-  logic dl_ready;
-
-  assign dl_cu = dl_ptr[CuW-1:0];
-  assign dl_pos = cu_pos(dl_cu);
-  assign dl_ready = luma_done[dl_cu] && cb_done[dl_cu] && cr_done[dl_cu];
-  assign dl_wr_en = running && !dl_ptr[CuW] && coded(dl_ptr[CuW-1:0], cols16, rows16) && dl_ready;
-  assign dl_wr_addr = dl_count;
-  assign done = running && dl_ptr[CuW] && walk_ptr[CuW] && !read_pending;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || start) begin
-      dl_ptr   <= '0;
-      dl_phase <= 1'b0;
-      dl_count <= '0;
-    end else if (running && !dl_ptr[CuW]) begin
-      if (!coded(dl_ptr[CuW-1:0], cols16, rows16)) begin
-        dl_ptr <= dl_ptr + 1'b1;
-      end else if (dl_wr_en) begin
-        dl_count <= dl_count + 1'b1;
-        dl_phase <= !dl_phase;
-        if (dl_phase) dl_ptr <= dl_ptr + 1'b1;
-      end
-    end
-  end
-
+  // Split flags in front of the record of a finalized CU
   always_comb begin
-    logic [2:0] count;
-    count = split_flags(dl_cu, cols16, rows16);
-    dl_wr_data = '0;
-    dl_wr_data.x4 = {dl_pos[1:0], 2'b00};
-    dl_wr_data.y4 = {dl_pos[3:2], 2'b00};
-    dl_wr_data.log2_size = 3'd4;
-    if (!dl_phase) begin
-      dl_wr_data.kind = DlCu;
-      dl_wr_data.split_count = count;
-      dl_wr_data.split_bits = 4'((5'd1 << (count - 3'd1)) - 5'd1);
-      dl_wr_data.luma_mode[0] = cu_mode[dl_cu];
-      dl_wr_data.chroma_idx = 3'd4;
-    end else begin
-      dl_wr_data.kind = DlTt;
-      dl_wr_data.split_tu_coded = 1'b1;
-      dl_wr_data.cbf_cb_coded = 1'b1;
-      dl_wr_data.cbf_cb = cbf_cb[dl_cu];
-      dl_wr_data.cbf_cr_coded = 1'b1;
-      dl_wr_data.cbf_cr = cbf_cr[dl_cu];
-      dl_wr_data.cbf_luma_coded = 1'b1;
-      dl_wr_data.cbf_luma = cbf_luma[dl_cu];
-      dl_wr_data.chroma_here = 1'b1;
-    end
+    fin_split_count = cur.pend_count + (cur.coded ? 3'd1 : 3'd0);
+    fin_split_bits  = cur.pend_bits;
   end
+
+  assign fin_dl_addr = cur.dl_start;
+
+  assign eval_x4 = cur.x4;
+  assign eval_y4 = cur.y4;
+  assign eval_log2 = 3'd6 - {1'b0, depth};
+  assign eval_2n = cur.has_2n;
+  assign eval_nxn = cur.has_nxn;
+  assign eval_tu = cur.tu;
+  assign eval_fallback = cur.fallback;
+  assign eval_cand = cur.cand;
+  assign eval_cand_nxn = nxn_cand;
+
+  assign nominal = nom > NomW'(16'hffff) ? 16'hffff : nom[NominalW-1:0];
 
 endmodule

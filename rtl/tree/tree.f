@@ -1,5 +1,11 @@
-rtl/tree/tpz_tree_nbr.sv
-rtl/tree/tpz_tree_sched.sv
-rtl/tree/tpz_tree_walk.sv
+rtl/tree/tpz_tree_pkg.sv
 rtl/tree/tpz_tree_fs.sv
+rtl/tree/tpz_tree_edge.sv
+rtl/tree/tpz_tree_lanes.sv
+rtl/tree/tpz_tree_modes.sv
+rtl/tree/tpz_tree_tt.sv
+rtl/tree/tpz_tree_cmp.sv
+rtl/tree/tpz_tree_fin.sv
+rtl/tree/tpz_tree_eval.sv
+rtl/tree/tpz_tree_walk.sv
 rtl/tree/tpz_tree.sv

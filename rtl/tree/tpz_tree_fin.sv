@@ -1,0 +1,174 @@
+// Finalize of a kept CU: its edges go into the final map and its modes into
+// the mode map, its winner is committed from the scratch slots region by
+// region, and its decision list entries are written from the CU's first slot.
+module tpz_tree_fin
+  import tpz_pkg::*;
+  import tpz_tree_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic               start,
+    // The cost fields of the hypothesis are the walk's, not needed here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input hyp_t               hyp,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [        3:0] cu_x4,
+    input logic [        3:0] cu_y4,
+    input logic [        2:0] cu_log2,
+    input logic               fs_half,
+    input logic [DlAddrW-1:0] dl_addr,
+    input logic [        2:0] split_count,
+    input logic [        3:0] split_bits,
+
+    output logic               done,
+    output logic [DlAddrW-1:0] dl_next,
+
+    output logic             copy_valid,
+    output comp_e            copy_comp,
+    output logic  [MapW-1:0] copy_from,
+    output logic  [     3:0] copy_x4,
+    output logic  [     3:0] copy_y4,
+    output logic  [     2:0] copy_log2,
+
+    output logic                  fill_valid,
+    output logic [2:0]            fill_log2,
+    output logic [3:0][ModeW-1:0] fill_mode,
+
+    output logic    commit_req_valid,
+    output logic    commit_req_lane,
+    output commit_t commit_req,
+    input  logic    commit_req_ready,
+
+    output logic                    dl_wr_en,
+    output logic      [DlAddrW-1:0] dl_wr_addr,
+    output dl_entry_t               dl_wr_data
+);
+
+  typedef enum logic [1:0] {
+    StIdle,
+    StCopy,
+    StCommit,
+    StList
+  } state_e;
+
+  state_e state;
+  logic [1:0] copy_step;
+  logic [2:0] commit_step;
+  logic [2:0] commits;
+  logic [2:0] luma_commits;
+  logic [DlAddrW-1:0] addr;
+  logic [4:0] list_step;
+  logic list_last;
+  logic [2:0] block_log2;
+  logic [3:0] block_units;
+
+  assign block_log2 = cu_log2 == 3'd6 ? 3'd5 : cu_log2;
+  assign block_units = 4'd1 << (block_log2 - 3'd2);
+  assign luma_commits = hyp.part_nxn || cu_log2 == 3'd6 ? 3'd4 : 3'd1;
+  assign commits = luma_commits + 3'd2;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= StIdle;
+      done  <= 1'b0;
+    end else begin
+      done <= 1'b0;
+      case (state)
+        StIdle: begin
+          if (start) begin
+            copy_step <= '0;
+            commit_step <= '0;
+            addr <= dl_addr;
+            list_step <= '0;
+            state <= StCopy;
+          end
+        end
+        StCopy: begin
+          copy_step <= copy_step + 2'd1;
+          if (copy_step == 2'd2) state <= StCommit;
+        end
+        StCommit: begin
+          if (commit_req_ready) begin
+            commit_step <= commit_step + 3'd1;
+            if (commit_step + 3'd1 == commits) state <= StList;
+          end
+        end
+        StList: begin
+          addr <= addr + 1'b1;
+          list_step <= list_step + 5'd1;
+          if (list_last) begin
+            done  <= 1'b1;
+            state <= StIdle;
+          end
+        end
+        default: state <= StIdle;
+      endcase
+    end
+  end
+
+  // Edges and modes
+  assign copy_valid = state == StCopy;
+  assign copy_comp = comp_e'(copy_step);
+  assign copy_from = MapW'(copy_step == 2'd0 ? hyp.luma_slot : hyp.chroma_slot);
+  assign copy_x4 = copy_step == 2'd0 ? cu_x4 : {1'b0, cu_x4[3:1]};
+  assign copy_y4 = copy_step == 2'd0 ? cu_y4 : {1'b0, cu_y4[3:1]};
+  assign copy_log2 = copy_step == 2'd0 ? cu_log2 : cu_log2 - 3'd1;
+
+  assign fill_valid = state == StCopy && copy_step == 2'd0;
+  assign fill_log2 = cu_log2;
+  assign fill_mode = hyp.mode;
+
+  // Commits: luma blocks or PUs from their slots, then Cb and Cr
+  always_comb begin
+    logic [1:0] slot;
+    commit_req = '0;
+    commit_req.fs_half = fs_half;
+    if (commit_step < luma_commits) begin
+      slot = hyp.blk_slot[commit_step[1:0]];
+      commit_req.comp = CompY;
+      if (hyp.part_nxn) begin
+        commit_req.x4 = cu_x4 + {3'b000, commit_step[0]};
+        commit_req.y4 = cu_y4 + {3'b000, commit_step[1]};
+        commit_req.log2_size = 3'd2;
+      end else begin
+        commit_req.x4 = cu_x4 + (commit_step[0] ? block_units : 4'd0);
+        commit_req.y4 = cu_y4 + (commit_step[1] ? block_units : 4'd0);
+        commit_req.log2_size = block_log2;
+      end
+    end else begin
+      slot = hyp.chroma_slot;
+      commit_req.comp = commit_step == luma_commits ? CompCb : CompCr;
+      commit_req.x4 = {1'b0, cu_x4[3:1]};
+      commit_req.y4 = {1'b0, cu_y4[3:1]};
+      commit_req.log2_size = cu_log2 - 3'd1;
+    end
+    commit_req.scratch = slot[1];
+    commit_req_lane = slot[0];
+  end
+
+  assign commit_req_valid = state == StCommit;
+
+  // Decision list entries of the CU, in the order of the syntax stream
+  assign dl_wr_en = state == StList;
+  assign dl_wr_addr = addr;
+  assign dl_next = addr;
+
+  tpz_tree_tt u_tt (
+      .step       (list_step),
+      .cu_x4      (cu_x4),
+      .cu_y4      (cu_y4),
+      .cu_log2    (cu_log2),
+      .part_nxn   (hyp.part_nxn),
+      .split      (hyp.split),
+      .luma_cbf   (hyp.luma_cbf),
+      .chroma_cbf (hyp.chroma_cbf),
+      .split_count(split_count),
+      .split_bits (split_bits),
+      .mode       (hyp.mode),
+      .chroma_idx (hyp.chroma_idx),
+      .entry      (dl_wr_data),
+      .last       (list_last)
+  );
+
+endmodule

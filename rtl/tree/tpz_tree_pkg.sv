@@ -1,0 +1,93 @@
+// Types shared by the tpz_tree submodules
+package tpz_tree_pkg;
+  import tpz_pkg::*;
+
+  // Scratch slots: lane in bit 0, buffer in bit 1; map 4 is the final map
+  localparam int unsigned ScratchSlots = 4;
+  localparam int unsigned MapW = 3;
+  localparam logic [MapW-1:0] FinalMap = 3'd4;
+  localparam int unsigned AccW = 3;
+  localparam int unsigned NumAccs = 8;
+  localparam int unsigned CbfIdxW = 4;
+  localparam int unsigned DistW = 36;
+  localparam int unsigned CostSumW = 24;
+  localparam int unsigned JW = 56;
+  localparam int unsigned FlightW = 4;
+
+  // One job as the evaluation asks for it
+  typedef struct packed {
+    comp_e comp;
+    logic [3:0] x4;
+    logic [3:0] y4;
+    logic [2:0] log2;
+    mode_t mode;
+    logic [1:0] slot;
+    logic chain;
+    logic [MapW-1:0] src;
+    logic [3:0] cu_x4;
+    logic [3:0] cu_y4;
+    logic [2:0] cu_log2;
+    logic trial;
+    logic [MapW-1:0] trial_src;
+    logic [3:0] trial_x4;
+    logic [3:0] trial_y4;
+    logic [2:0] trial_log2;
+    logic [CbfIdxW-1:0] cbf_idx;
+  } req_t;
+
+  // What comes back to the evaluation with a result
+  typedef struct packed {
+    logic [CbfIdxW-1:0] cbf_idx;
+    comp_e comp;
+    logic [1:0] slot;
+    logic [SseW-1:0] sse;
+    logic [RateW-1:0] rate;
+    logic cbf;
+  } done_t;
+
+  // One hypothesis as finalize needs it
+  typedef struct packed {
+    logic part_nxn;
+    logic [1:0] luma_slot;
+    logic [3:0][1:0] blk_slot;
+    logic [3:0] split;
+    logic [15:0] luma_cbf;
+    logic [1:0] chroma_slot;
+    logic [1:0][15:0] chroma_cbf;
+    logic [3:0][ModeW-1:0] mode;
+    logic [2:0] chroma_idx;
+    logic [DistW-1:0] distortion;
+    logic [CostSumW-1:0] rate;
+  } hyp_t;
+
+  // Square region of one component, for commits and overlap checks
+  typedef struct packed {
+    comp_e comp;
+    logic [3:0] x4;
+    logic [3:0] y4;
+    logic [2:0] log2;
+  } region_t;
+
+  function automatic logic overlap(input region_t a, input region_t b);
+    logic [4:0] a_end_x;
+    logic [4:0] a_end_y;
+    logic [4:0] b_end_x;
+    logic [4:0] b_end_y;
+    a_end_x = {1'b0, a.x4} + (5'd1 << (a.log2 - 3'd2));
+    a_end_y = {1'b0, a.y4} + (5'd1 << (a.log2 - 3'd2));
+    b_end_x = {1'b0, b.x4} + (5'd1 << (b.log2 - 3'd2));
+    b_end_y = {1'b0, b.y4} + (5'd1 << (b.log2 - 3'd2));
+    return a.comp == b.comp && {1'b0, a.x4} < b_end_x && {1'b0, b.x4} < a_end_x
+        && {1'b0, a.y4} < b_end_y && {1'b0, b.y4} < a_end_y;
+  endfunction
+
+  // J = D + ((lambda * R) >> 12)
+  function automatic logic [JW-1:0] rd_cost(input logic [DistW-1:0] distortion,
+                                            input logic [CostSumW-1:0] rate,
+                                            input logic [LambdaRdoW+3:0] lambda);
+    logic [LambdaRdoW+CostSumW+3:0] product;
+    product = (LambdaRdoW + CostSumW + 4)'(lambda) * (LambdaRdoW + CostSumW + 4)'(rate);
+    return JW'(distortion) + JW'(product >> 12);
+  endfunction
+
+endpackage

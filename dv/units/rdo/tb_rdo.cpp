@@ -6,6 +6,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <deque>
+#include <map>
 #include <memory>
 #include <random>
 #include <string>
@@ -16,23 +17,34 @@
 
 #include "common.h"
 #include "predict.h"
-#include "quant.h"
-#include "rate.h"
 #include "tpz_model.h"
-#include "transform.h"
+#include "units.h"
 
 namespace {
 
 constexpr int kNumSlots = 5;
 constexpr int kSrcWords = 192;
 constexpr int kWordSamples = 32;
-constexpr int kSlotSamples = kSrcWords * kWordSamples;
 constexpr int kMaxRefs = 129;
 constexpr int kSampleW = 10;
+constexpr int kFsWords = 384;
 constexpr int kFsCbBase = 256;
 constexpr int kFsCrBase = 320;
-constexpr int kCtuPeriod = 2900;
-constexpr int kMaxErrorLines = 12;
+constexpr int kMaxErrorLines = 16;
+constexpr int kMaxAssertions = 200;
+constexpr int kStuckCycles = 20000;
+
+// Chain latency limits by log2 size, job accept to result valid
+int latency_limit(int log2_size) {
+  switch (log2_size) {
+    case 3: return 28;
+    case 4: return 64;
+    case 5: return 210;
+    default: return 0;
+  }
+}
+
+int beats(int log2_size) { return std::max(1, (1 << (2 * log2_size)) / 16); }
 
 // Bit fields of Verilator wide ports
 uint32_t get_field(const EData* words, int lsb, int width) {
@@ -50,303 +62,308 @@ void set_field(EData* words, int lsb, int width, uint32_t value) {
 }
 
 struct Picture {
-  int tag;
-  bool bd10;
-  int bank;
-  int qp;
-  int cb_offset, cr_offset;
+  int tag = 0;
+  bool bd10 = false;
+  int bank = 0;
+  int qp = 22;
+  int cb_offset = 0, cr_offset = 0;
+  bool strong = false;
   int bit_depth() const { return bd10 ? 10 : 8; }
   int max_value() const { return (1 << bit_depth()) - 1; }
 };
 
-enum class Content { kRandom, kSmooth, kExtreme, kNoise, kFlat };
-enum class Pattern { kZOrder, kRandom, kLumaOnly, kChromaOnly, kEdge };
-enum class LaneMap { kAlternate, kRandom, kLane0, kLane1, kSplit };
+enum class Content { kRandom, kSmooth, kExtreme, kNoise, kFlat, kRamp, kWhite };
+enum class Pattern { kAllModes, kRandom, kTiles, kLatency, kRate };
+
+struct FsWord {
+  int addr = 0;
+  std::array<int, 16> recon{};
+  std::array<int, 16> levels{};
+};
+
+struct Job {
+  int index = 0;
+  int lane = 0;
+  int ctu = 0;
+  int tag = 0, comp = 0, x4 = 0, y4 = 0, log2_size = 2, mode = tpz::kModeDc, qp = 0;
+  bool chain = false, buf = false;
+  std::vector<int> refs;
+  int after = -1;
+  int delay = 0;
+
+  // Expected values
+  uint32_t sse = 0, rate = 0;
+  bool cbf = false;
+  std::vector<int> bottom, right;
+  std::vector<FsWord> words;
+  int max_level = 0, clipped_levels = 0;
+  bool strong_used = false;
+
+  // Run state
+  int id = -1;
+  bool accepted = false, delivered = false;
+  uint64_t offer_cycle = 0, accept_cycle = 0, valid_cycle = 0, deliver_cycle = 0;
+  bool seen_valid = false;
+};
+
+struct Commit {
+  int lane = 0;
+  bool buf = false;
+  int comp = 0, x4 = 0, y4 = 0, log2_size = 2;
+  bool half = false;
+  std::vector<int> prereqs;
+
+  std::vector<FsWord> words;
+  std::vector<bool> written;
+};
+
+struct Ctu {
+  int picture = 0;
+  int qp = 0;
+  int slot = -1;
+  Content content = Content::kRandom;
+  int extent[3] = {0, 0, 0};
+  std::vector<int> field[3];  // (2S + 1)^2 samples around the CTU, (-1, -1) first
+  std::vector<uint16_t> slot_image;
+  std::vector<int> jobs;
+  bool started = false, released = false;
+  uint64_t start_cycle = 0, release_cycle = 0;
+  int reads = 0;
+
+  int sample(int comp, int x, int y) const {
+    const int width = 2 * extent[comp] + 1;
+    return field[comp][size_t(y + 1) * width + x + 1];
+  }
+};
 
 struct TestSpec {
   std::string name;
   uint64_t seed = 1;
   std::vector<Picture> pictures;
-  std::vector<int> ctu_qps;  // QpY of CTU k, cycled; empty means the picture's QP
-  std::vector<Content> contents;
+  std::vector<int> qps;
+  std::vector<Content> contents = {Content::kRandom};
   int ctus = 1;
-  Pattern pattern = Pattern::kZOrder;
-  int random_jobs = 48;
-  LaneMap lanes = LaneMap::kAlternate;
+  Pattern pattern = Pattern::kRandom;
+  int random_jobs = 64;
   int max_gap = 0;
   int stall_percent = 0;
-  int window = 2;
-  bool overlap = false;
+  int commit_percent = 50;
+  int chain_percent = 30;
+  int zero_refs_percent = 0;
+  bool chroma_only = false;
+  bool overlap = true;
   int reset_after_jobs = -1;
-  bool measure = false;
-  bool period_check = false;
-};
-
-struct Job {
-  int id = 0;
-  int lane = 0;
-  int ctu = 0;
-  int tag = 0, comp = 0, x4 = 0, y4 = 0, log2_size = 0, mode = tpz::kModeDc, qp = 0;
-  bool fs_half = false, write_fs = false;
-  bool issued = false;
-  std::vector<int> refs;
-};
-
-struct FsWord {
-  int half = 0, addr = 0;
-  std::array<int, 16> recon{};
-  std::array<int, 16> levels{};
-};
-
-struct Expected {
-  Job job;
-  uint32_t sse = 0, rate = 0;
-  bool cbf = false;
-  std::array<int, 32> bottom{}, right{};
-  std::vector<FsWord> writes;
-  uint64_t accept_cycle = 0;
-  uint64_t valid_cycle = 0;
-  bool seen_valid = false;
-};
-
-// What the expected values of a test reached
-struct Coverage {
-  int cbf_set = 0;
-  int cbf_clear = 0;
-  int max_level = 0;
-  int escapes = 0;
-  int dequant_clips = 0;
-  int clipped_samples = 0;
-};
-
-struct PendingWrite {
-  int job_id;
-  std::string job_text;
-  FsWord word;
-};
-
-struct CtuPlan {
-  int index = 0;
-  int picture = 0;
-  int qp = 0;
-  int slot = 0;
-  bool half = false;
-  Content content = Content::kRandom;
-  std::vector<uint16_t> source;
-  std::vector<Job> jobs;
-  uint64_t start_cycle = 0;
-  uint64_t last_result_cycle = 0;
-  int results = 0;
-  int reads = 0;
+  int chain_log2 = 3, background_log2 = 5;
+  int rate_log2 = 2;
+  bool check_latency = false;
+  bool check_rate = false;
 };
 
 // Lane port access by lane number
 struct LanePorts {
-  CData *job_valid, *job_ready, *job_id, *job_tag, *job_comp, *job_x4, *job_y4, *job_log2_size, *job_mode,
-      *job_qp, *job_fs_half, *job_write_fs;
+  CData *job_valid, *job_ready, *job_id, *job_tag, *job_comp, *job_x4, *job_y4, *job_log2_size, *job_mode, *job_qp,
+      *job_chain, *job_scratch;
   EData* job_refs;
   CData *result_valid, *result_ready, *result_id, *result_cbf;
   IData *result_sse, *result_rate;
   EData *result_bottom, *result_right;
+  CData *commit_valid, *commit_ready, *commit_scratch, *commit_comp, *commit_x4, *commit_y4, *commit_log2_size,
+      *commit_fs_half, *commit_done;
   CData *fs_en, *fs_half;
   SData* fs_addr;
   EData *fs_recon, *fs_levels;
 };
 
+const char* comp_name(int comp) { return comp == 0 ? "Y" : comp == 1 ? "Cb" : "Cr"; }
+
 std::string describe(const Job& job) {
-  char text[160];
-  std::snprintf(text, sizeof text, "lane %d job id=%d tag=%d comp=%d x4=%d y4=%d log2=%d mode=%d qp=%d half=%d wfs=%d",
-                job.lane, job.id, job.tag, job.comp, job.x4, job.y4, job.log2_size, job.mode, job.qp,
-                int(job.fs_half), int(job.write_fs));
+  char text[200];
+  std::snprintf(text, sizeof text, "lane %d job %d (id %d) %s %dx%d at (%d,%d) mode %d qp %d chain %d buf %d%s",
+                job.lane, job.index, job.id, comp_name(job.comp), 1 << job.log2_size, 1 << job.log2_size,
+                4 * job.x4, 4 * job.y4, job.mode, job.qp, int(job.chain), int(job.buf),
+                job.strong_used ? " strong-smoothed" : "");
   return text;
 }
 
-// Original sample of a component from a slot image
-int original(const std::vector<uint16_t>& slot, int comp, int x, int y) {
-  if (comp == tpz::kLuma) return slot[(2 * y + x / 32) * kWordSamples + x % 32];
-  const int base = comp == tpz::kCb ? 128 : 160;
-  return slot[(base + y) * kWordSamples + x];
+std::string describe(const Commit& commit) {
+  char text[160];
+  std::snprintf(text, sizeof text, "lane %d commit %s %dx%d at (%d,%d) buf %d half %d", commit.lane,
+                comp_name(commit.comp), 1 << commit.log2_size, 1 << commit.log2_size, 4 * commit.x4,
+                4 * commit.y4, int(commit.buf), int(commit.half));
+  return text;
 }
 
-// Expected result and final store words of one job, from the model's own functions
-Expected expect(const Job& job, const Picture& picture, const std::vector<uint16_t>& slot,
-                const tpz::Tables& tables, Coverage& coverage) {
+int store_address(int comp, int column, int row) {
+  if (comp == tpz::kLuma) return 16 * row + column;
+  return (comp == tpz::kCb ? kFsCbBase : kFsCrBase) + 8 * row + column;
+}
+
+std::vector<int> region_addresses(int comp, int x4, int y4, int log2_size) {
+  std::vector<int> addresses;
+  const int units = (1 << log2_size) / 4;
+  for (int row = 0; row < units; ++row)
+    for (int column = 0; column < units; ++column) addresses.push_back(store_address(comp, x4 + column, y4 + row));
+  return addresses;
+}
+
+// Expected result and scratch words of one job
+void expect(Job& job, const Picture& picture, const Ctu& ctu, const tpz::Tables& tables) {
   const int size = 1 << job.log2_size;
-  const int bit_depth = picture.bit_depth();
-  const bool luma = job.comp == tpz::kLuma;
-  const bool dst = luma && job.log2_size == 2;
-  Expected result;
-  result.job = job;
+  tpz::LaneJob lane_job;
+  lane_job.component = job.comp;
+  lane_job.log2_size = job.log2_size;
+  lane_job.mode = job.mode;
+  lane_job.refs = job.refs;
+  lane_job.qp = job.qp;
+  lane_job.bit_depth = picture.bit_depth();
+  lane_job.chroma_offset = job.comp == tpz::kCb ? picture.cb_offset : job.comp == tpz::kCr ? picture.cr_offset : 0;
+  lane_job.strong_smooth = picture.strong;
+  for (int y = 0; y < size; ++y)
+    for (int x = 0; x < size; ++x) lane_job.original.push_back(ctu.sample(job.comp, 4 * job.x4 + x, 4 * job.y4 + y));
+  const tpz::LaneResult result = tpz::code_lane_job(lane_job, tables);
+  job.strong_used = picture.strong && job.comp == tpz::kLuma &&
+                    tpz::filter_references(job.refs, job.log2_size, job.mode, true, true, picture.bit_depth()) !=
+                        tpz::filter_references(job.refs, job.log2_size, job.mode, true, false, picture.bit_depth());
 
-  const std::vector<int> refs =
-      tpz::filter_references(job.refs, job.log2_size, job.mode, luma, false, bit_depth);
-  const std::vector<int> pred = tpz::predict_block(refs, job.log2_size, job.mode, luma, bit_depth);
-
-  std::vector<int32_t> residual(size_t(size) * size);
-  std::vector<int> source(size_t(size) * size);
-  for (int y = 0; y < size; ++y) {
-    for (int x = 0; x < size; ++x) {
-      source[y * size + x] = original(slot, job.comp, 4 * job.x4 + x, 4 * job.y4 + y);
-      residual[y * size + x] = source[y * size + x] - pred[y * size + x];
-    }
+  job.sse = uint32_t(result.sse);
+  job.rate = result.rate;
+  job.cbf = result.cbf;
+  for (int16_t level : result.levels) {
+    job.max_level = std::max(job.max_level, std::abs(int(level)));
+    job.clipped_levels += level == tpz::kLevelMax || level == tpz::kLevelMin;
   }
-
-  int qp_prime = tpz::quant_qp(job.qp, bit_depth);
-  if (!luma) {
-    const int offset = job.comp == tpz::kCb ? picture.cb_offset : picture.cr_offset;
-    qp_prime = tpz::quant_qp(tpz::chroma_qp(job.qp, offset, bit_depth), bit_depth);
-  }
-  const std::vector<int16_t> levels = tpz::quantize_block(
-      tpz::forward_transform(residual, job.log2_size, dst, bit_depth), qp_prime, job.log2_size, bit_depth);
-  for (int16_t level : levels) {
-    result.cbf = result.cbf || level != 0;
-    coverage.max_level = std::max(coverage.max_level, std::abs(int(level)));
-    coverage.escapes += std::abs(int(level)) >= 15;
-  }
-  ++(result.cbf ? coverage.cbf_set : coverage.cbf_clear);
-
-  std::vector<int> recon(pred);
-  if (result.cbf) {
-    const std::vector<int32_t> dequantized = tpz::dequantize_block(levels, qp_prime, job.log2_size, bit_depth);
-    for (int32_t value : dequantized) coverage.dequant_clips += value == tpz::kLevelMax || value == tpz::kLevelMin;
-    const std::vector<int32_t> decoded = tpz::inverse_transform(dequantized, job.log2_size, dst, bit_depth);
-    for (size_t i = 0; i < recon.size(); ++i) {
-      const int value = pred[i] + decoded[i];
-      recon[i] = tpz::clip3(0, picture.max_value(), value);
-      coverage.clipped_samples += recon[i] != value;
-    }
-  }
-
-  uint64_t sse = 0;
-  for (size_t i = 0; i < recon.size(); ++i) {
-    const int64_t error = source[i] - recon[i];
-    sse += uint64_t(error * error);
-  }
-  result.sse = uint32_t(sse);
-  result.rate = tpz::block_cost(tables, luma, levels);
+  job.bottom.assign(size, 0);
+  job.right.assign(size, 0);
   for (int k = 0; k < size; ++k) {
-    result.bottom[k] = recon[(size - 1) * size + k];
-    result.right[k] = recon[k * size + size - 1];
+    job.bottom[k] = result.recon[(size - 1) * size + k];
+    job.right[k] = result.recon[k * size + size - 1];
   }
 
-  if (job.write_fs) {
-    for (int by = 0; by < size / 4; ++by) {
-      for (int bx = 0; bx < size / 4; ++bx) {
-        FsWord word;
-        word.half = job.fs_half;
-        const int column = job.x4 + bx, row = job.y4 + by;
-        word.addr = luma ? 16 * row + column : (job.comp == tpz::kCb ? kFsCbBase : kFsCrBase) + 8 * row + column;
-        for (int k = 0; k < 16; ++k) {
-          const int index = (4 * by + k / 4) * size + 4 * bx + k % 4;
-          word.recon[k] = recon[index];
-          word.levels[k] = levels[index];
-        }
-        result.writes.push_back(word);
+  job.words.clear();
+  for (int by = 0; by < size / 4; ++by) {
+    for (int bx = 0; bx < size / 4; ++bx) {
+      FsWord word;
+      word.addr = store_address(job.comp, job.x4 + bx, job.y4 + by);
+      for (int k = 0; k < 16; ++k) {
+        const int index = (4 * by + k / 4) * size + 4 * bx + k % 4;
+        word.recon[k] = result.recon[index];
+        word.levels[k] = result.levels[index];
       }
+      job.words.push_back(word);
     }
   }
-  return result;
 }
 
-// Position of the 16x16 CU with a given z-scan index, in CU units
-void zorder_position(int index, int& cx, int& cy) {
-  cx = (index & 1) | ((index >> 1) & 2);
-  cy = ((index >> 1) & 1) | ((index >> 2) & 2);
-}
+struct ScratchWord {
+  bool valid = false;
+  uint64_t cycle = 0;
+  FsWord word;
+};
 
 class RdoBench {
  public:
-  explicit RdoBench(VerilatedContext* context) : context_(context), dut_(new Vtpz_rdo_tb(context)) {
-    lanes_[0] = {&dut_->job0_valid,     &dut_->job0_ready,    &dut_->job0_id,     &dut_->job0_tag,
-                 &dut_->job0_comp,      &dut_->job0_x4,       &dut_->job0_y4,     &dut_->job0_log2_size,
-                 &dut_->job0_mode,      &dut_->job0_qp,       &dut_->job0_fs_half, &dut_->job0_write_fs,
-                 dut_->job0_refs.m_storage, &dut_->result0_valid, &dut_->result0_ready, &dut_->result0_id,
-                 &dut_->result0_cbf,    &dut_->result0_sse,   &dut_->result0_rate, dut_->result0_bottom.m_storage,
-                 dut_->result0_right.m_storage, &dut_->fs0_en, &dut_->fs0_half, &dut_->fs0_addr,
-                 dut_->fs0_recon.m_storage, dut_->fs0_levels.m_storage};
-    lanes_[1] = {&dut_->job1_valid,     &dut_->job1_ready,    &dut_->job1_id,     &dut_->job1_tag,
-                 &dut_->job1_comp,      &dut_->job1_x4,       &dut_->job1_y4,     &dut_->job1_log2_size,
-                 &dut_->job1_mode,      &dut_->job1_qp,       &dut_->job1_fs_half, &dut_->job1_write_fs,
-                 dut_->job1_refs.m_storage, &dut_->result1_valid, &dut_->result1_ready, &dut_->result1_id,
-                 &dut_->result1_cbf,    &dut_->result1_sse,   &dut_->result1_rate, dut_->result1_bottom.m_storage,
-                 dut_->result1_right.m_storage, &dut_->fs1_en, &dut_->fs1_half, &dut_->fs1_addr,
-                 dut_->fs1_recon.m_storage, dut_->fs1_levels.m_storage};
-    tables_[0] = tpz::Tables::defaults();
-
-    // Bank 1 gets unrelated values so a wrong bank or index shows up in the rate
-    std::mt19937_64 rng(99);
-    for (int qp = 0; qp < 52; ++qp) {
-      tables_[1].lambda_rdo[qp] = uint32_t(rng() & 0xffffff);
-      tables_[1].lambda_rmd[qp] = uint32_t(rng() & 0xffff);
-    }
-    for (int index = 0; index < tpz::kNumCosts; ++index) tables_[1].cost[index] = uint8_t(rng());
-  }
-
+  explicit RdoBench(VerilatedContext* context);
   ~RdoBench() { dut_->final(); }
-
   bool run(const TestSpec& spec);
-  bool verbose = false;
 
  private:
   void error(const char* format, ...) __attribute__((format(printf, 2, 3)));
   void cycle();
   void monitor();
   void after_edge();
-  void reset(const TestSpec& spec);
+  void reset();
   void drive_idle();
-  void clear_state();
-  CtuPlan plan_ctu(const TestSpec& spec, int index);
-  void fill_slot(std::vector<uint16_t>& slot, Content content, const Picture& picture);
-  std::vector<int> make_refs(const CtuPlan& ctu, const Picture& picture, int comp, int x4, int y4, int log2_size);
-  void present(int lane, const Job& job);
-  void check_result(int lane, const Expected& expected);
-  bool drain_done() const;
+  void clear_run_state();
+
+  void plan(const TestSpec& spec);
+  void fill_ctu(Ctu& ctu, const Picture& picture);
+  int add_job(int ctu, int lane, int comp, int x4, int y4, int log2_size, int mode, bool chain, bool buf);
+  void add_commit(int lane, bool buf, int comp, int x4, int y4, int log2_size, bool half,
+                  std::vector<int> prereqs);
+  void plan_all_modes(int ctu);
+  void plan_random(int ctu);
+  void plan_tiles(int ctu);
+  void plan_latency(int ctu);
+  void plan_rate(int ctu);
+  void split_region(int ctu, int lane, bool buf, int comp, int x4, int y4, int log2_size, std::vector<int>& leaves);
+
+  bool phase(int stop_after_jobs);
+  void drive();
+  bool job_blocked(const Job& job) const;
+  bool commit_ready_to_offer(const Commit& commit) const;
+  void present_job(int lane, Job& job);
+  int free_id(int lane);
+  void check_result(int lane, const Job& job);
+  void measure();
 
   VerilatedContext* context_;
   std::unique_ptr<Vtpz_rdo_tb> dut_;
   int assertion_failures_ = 0;
+  int test_assertions_ = 0;
   LanePorts lanes_[2];
   tpz::Tables tables_[2];
   std::mt19937_64 rng_;
   uint64_t cycle_ = 0;
   int errors_ = 0;
   bool in_reset_ = true;
-
-  // Testbench state of one test
   const TestSpec* spec_ = nullptr;
-  std::vector<Picture> pictures_;
-  std::deque<CtuPlan> ctus_;
-  std::vector<uint16_t> slots_[kNumSlots];
-  int slot_owner_[kNumSlots] = {-1, -1, -1, -1, -1};
-  int read_pending_ = -1;
-  int read_addr_ = 0;
-  bool ctu_offered_ = false;
+
+  // Plan of one test
+  std::vector<Ctu> ctus_;
+  std::vector<Job> jobs_;
+  std::vector<Commit> commits_;
+  std::vector<int> lane_jobs_[2];
+  std::vector<int> lane_commits_[2];
+
+  // Run state
   int next_ctu_ = 0;
-  int started_ctus_ = 0;
-  std::vector<Job*> order_;
-  size_t first_unaccepted_ = 0;
-  std::deque<size_t> queue_[2];
-  long presenting_[2] = {-1, -1};
+  bool ctu_offered_ = false;
+  size_t job_head_[2] = {0, 0};
+  size_t commit_head_[2] = {0, 0};
+  int presenting_[2] = {-1, -1};
+  int offering_commit_[2] = {-1, -1};
   int gap_[2] = {0, 0};
-  std::deque<Expected> inflight_[2];
-  std::vector<PendingWrite> pending_writes_[2];
+  std::map<int, int> inflight_[2];  // id to job index
+  std::vector<int> accepted_order_[2];
+  std::deque<int> open_commits_[2];
+  std::array<std::array<ScratchWord, kFsWords>, 2> scratch_[2];
+  int slot_owner_[kNumSlots] = {-1, -1, -1, -1, -1};
+  int read_ctu_ = -1, read_addr_ = 0;
   bool held_valid_[2] = {false, false};
   std::vector<EData> held_payload_[2];
-  int accepted_ = 0;
-  int results_ = 0;
+  int accepted_ = 0, delivered_ = 0, commits_done_ = 0, out_of_order_ = 0, paired_accepts_ = 0;
+  uint64_t progress_cycle_ = 0;
   int next_id_ = 0;
-  int reset_done_ = 0;
-  Coverage coverage_;
-  int both_busy_cycles_ = 0;
-  int both_issue_cycles_ = 0;
-  std::vector<std::pair<int, uint64_t>> accept_cycles_[2];
-  std::vector<uint64_t> latencies_[2];
 };
+
+RdoBench::RdoBench(VerilatedContext* context) : context_(context), dut_(new Vtpz_rdo_tb(context)) {
+  Vtpz_rdo_tb& d = *dut_;
+  lanes_[0] = {&d.job0_valid,       &d.job0_ready,    &d.job0_id,          &d.job0_tag,       &d.job0_comp,
+               &d.job0_x4,          &d.job0_y4,       &d.job0_log2_size,   &d.job0_mode,      &d.job0_qp,
+               &d.job0_chain,       &d.job0_scratch,      d.job0_refs.m_storage, &d.result0_valid, &d.result0_ready,
+               &d.result0_id,       &d.result0_cbf,   &d.result0_sse,      &d.result0_rate,   d.result0_bottom.m_storage,
+               d.result0_right.m_storage, &d.commit0_valid, &d.commit0_ready, &d.commit0_scratch, &d.commit0_comp,
+               &d.commit0_x4,       &d.commit0_y4,    &d.commit0_log2_size, &d.commit0_fs_half, &d.commit0_done,
+               &d.fs0_en,           &d.fs0_half,      &d.fs0_addr,         d.fs0_recon.m_storage, d.fs0_levels.m_storage};
+  lanes_[1] = {&d.job1_valid,       &d.job1_ready,    &d.job1_id,          &d.job1_tag,       &d.job1_comp,
+               &d.job1_x4,          &d.job1_y4,       &d.job1_log2_size,   &d.job1_mode,      &d.job1_qp,
+               &d.job1_chain,       &d.job1_scratch,      d.job1_refs.m_storage, &d.result1_valid, &d.result1_ready,
+               &d.result1_id,       &d.result1_cbf,   &d.result1_sse,      &d.result1_rate,   d.result1_bottom.m_storage,
+               d.result1_right.m_storage, &d.commit1_valid, &d.commit1_ready, &d.commit1_scratch, &d.commit1_comp,
+               &d.commit1_x4,       &d.commit1_y4,    &d.commit1_log2_size, &d.commit1_fs_half, &d.commit1_done,
+               &d.fs1_en,           &d.fs1_half,      &d.fs1_addr,         d.fs1_recon.m_storage, d.fs1_levels.m_storage};
+  tables_[0] = tpz::Tables::defaults();
+
+  // Bank 1 gets unrelated costs so a wrong bank or index shows up in the rate
+  std::mt19937_64 rng(99);
+  tables_[1] = tables_[0];
+  for (int index = 0; index < tpz::kNumCosts; ++index) tables_[1].cost[index] = uint8_t(rng());
+}
 
 void RdoBench::error(const char* format, ...) {
   ++errors_;
   if (errors_ > kMaxErrorLines) return;
-  char text[512];
+  char text[600];
   va_list args;
   va_start(args, format);
   std::vsnprintf(text, sizeof text, format, args);
@@ -361,18 +378,19 @@ void RdoBench::drive_idle() {
   for (LanePorts& lane : lanes_) {
     *lane.job_valid = 0;
     *lane.result_ready = 0;
+    *lane.commit_valid = 0;
   }
 }
 
-// Configuration is written while reset is held, one entry a cycle
-void RdoBench::reset(const TestSpec& spec) {
+// Ring entries and tables are written while reset is held
+void RdoBench::reset() {
   in_reset_ = true;
   drive_idle();
   dut_->rst_n = 0;
-  for (const Picture& picture : spec.pictures) {
+  for (const Picture& picture : spec_->pictures) {
     dut_->cfg_write = 1;
     dut_->cfg_tag = picture.tag;
-    dut_->cfg_pic_id = uint16_t(0x100 + picture.tag);
+    dut_->cfg_pic_id = uint16_t(0x200 + picture.tag);
     dut_->cfg_width = 1920;
     dut_->cfg_height = 1088;
     dut_->cfg_bit_depth_10 = picture.bd10;
@@ -380,6 +398,7 @@ void RdoBench::reset(const TestSpec& spec) {
     dut_->cfg_qp = picture.qp;
     dut_->cfg_cb_qp_offset = uint8_t(picture.cb_offset) & 0x1f;
     dut_->cfg_cr_qp_offset = uint8_t(picture.cr_offset) & 0x1f;
+    dut_->cfg_strong_smooth = picture.strong;
     cycle();
   }
   dut_->cfg_write = 0;
@@ -404,20 +423,6 @@ void RdoBench::reset(const TestSpec& spec) {
   in_reset_ = false;
 }
 
-void RdoBench::clear_state() {
-  for (int slot = 0; slot < kNumSlots; ++slot) slot_owner_[slot] = -1;
-  read_pending_ = -1;
-  ctu_offered_ = false;
-  for (int lane = 0; lane < 2; ++lane) {
-    queue_[lane].clear();
-    presenting_[lane] = -1;
-    gap_[lane] = 0;
-    inflight_[lane].clear();
-    pending_writes_[lane].clear();
-    held_valid_[lane] = false;
-  }
-}
-
 void RdoBench::cycle() {
   dut_->clk = 0;
   dut_->eval();
@@ -426,377 +431,342 @@ void RdoBench::cycle() {
   dut_->eval();
   after_edge();
 
-  // Bound checker failures print their own message and count against the running test
+  // Bound checker failures print their own messages, and the first of a test counts as one error
   if (context_->errorCount() != assertion_failures_) {
+    if (test_assertions_ == 0) error("bound checker assertion failed");
+    test_assertions_ += context_->errorCount() - assertion_failures_;
     assertion_failures_ = context_->errorCount();
-    error("bound checker assertion failed");
   }
   ++cycle_;
 }
 
-// Source ring read data one cycle after the request, and noise otherwise
+// Slot read data one cycle after the request, and noise otherwise
 void RdoBench::after_edge() {
   EData* data = dut_->src_rdata.m_storage;
-  if (read_pending_ >= 0) {
+  if (read_ctu_ >= 0) {
+    const Ctu& ctu = ctus_[read_ctu_];
     for (int k = 0; k < kWordSamples; ++k)
-      set_field(data, kSampleW * k, kSampleW, slots_[read_pending_][read_addr_ * kWordSamples + k]);
+      set_field(data, kSampleW * k, kSampleW, ctu.slot_image[read_addr_ * kWordSamples + k]);
   } else {
     for (int word = 0; word < kWordSamples * kSampleW / 32; ++word) data[word] = EData(rng_());
   }
-  read_pending_ = -1;
+  read_ctu_ = -1;
   dut_->eval();
 }
 
-void RdoBench::check_result(int lane, const Expected& expected) {
-  const LanePorts& ports = lanes_[lane];
-  const Job& job = expected.job;
-  const int size = 1 << job.log2_size;
-  const std::string text = describe(job);
-  if (*ports.result_sse != expected.sse)
-    error("%s: sse expected %u seen %u", text.c_str(), expected.sse, *ports.result_sse);
-  if (*ports.result_rate != expected.rate)
-    error("%s: rate expected %u seen %u", text.c_str(), expected.rate, *ports.result_rate);
-  if (bool(*ports.result_cbf) != expected.cbf)
-    error("%s: cbf expected %d seen %d", text.c_str(), int(expected.cbf), int(*ports.result_cbf));
-  for (int k = 0; k < 32; ++k) {
-    const int bottom = int(get_field(ports.result_bottom, kSampleW * k, kSampleW));
-    const int right = int(get_field(ports.result_right, kSampleW * k, kSampleW));
-    const int want_bottom = k < size ? expected.bottom[k] : 0;
-    const int want_right = k < size ? expected.right[k] : 0;
-    if (bottom != want_bottom) {
-      error("%s: bottom[%d] expected %d seen %d", text.c_str(), k, want_bottom, bottom);
-      break;
-    }
-    if (right != want_right) {
-      error("%s: right[%d] expected %d seen %d", text.c_str(), k, want_right, right);
-      break;
-    }
-  }
-}
-
-void RdoBench::monitor() {
-  if (in_reset_) return;
-
-  // CTU start
-  if (dut_->ctu_valid && dut_->ctu_ready) {
-    CtuPlan& ctu = ctus_[next_ctu_];
-    ctu.start_cycle = cycle_;
-    slot_owner_[ctu.slot] = ctu.index;
-    ctu_offered_ = false;
-    ++next_ctu_;
-    ++started_ctus_;
-    if (verbose)
-      std::printf("INFO cycle %llu: CTU %d starts on slot %d with %d results outstanding\n",
-                  (unsigned long long)cycle_, ctu.index, ctu.slot, int(inflight_[0].size() + inflight_[1].size()));
-    for (Job& job : ctu.jobs) {
-      order_.push_back(&job);
-      queue_[job.lane].push_back(order_.size() - 1);
-    }
-  }
-
-  // Slot reads and return
-  if (dut_->src_en) {
-    const int slot = dut_->src_slot;
-    if (slot >= kNumSlots || slot_owner_[slot] < 0) {
-      error("read of slot %d word %d, which rdo does not hold", slot, int(dut_->src_addr));
-    } else if (dut_->src_addr >= kSrcWords) {
-      error("read of slot %d word %d, past the slot", slot, int(dut_->src_addr));
-    } else {
-      read_pending_ = slot;
-      read_addr_ = dut_->src_addr;
-      ++ctus_[slot_owner_[slot]].reads;
-    }
-  }
-  if (dut_->release_valid) {
-    const int slot = dut_->release_slot;
-    if (slot >= kNumSlots || slot_owner_[slot] < 0) {
-      error("return of slot %d, which rdo does not hold", slot);
-    } else {
-      if (verbose)
-        std::printf("INFO cycle %llu: slot %d of CTU %d returned after %d reads\n", (unsigned long long)cycle_, slot,
-                    slot_owner_[slot], ctus_[slot_owner_[slot]].reads);
-      slot_owner_[slot] = -1;
-
-      // fetch refills a returned slot, so any late read sees other data
-      for (uint16_t& sample : slots_[slot]) sample = uint16_t(rng_() & 0x3ff);
-    }
-  }
-
-  both_busy_cycles_ += !inflight_[0].empty() && !inflight_[1].empty();
-  both_issue_cycles_ += *lanes_[0].job_valid && *lanes_[0].job_ready && *lanes_[1].job_valid && *lanes_[1].job_ready;
-  for (int lane = 0; lane < 2; ++lane) {
-    LanePorts& ports = lanes_[lane];
-
-    // Job handshake
-    if (*ports.job_valid && *ports.job_ready) {
-      Job& job = *order_[presenting_[lane]];
-      const CtuPlan& ctu = ctus_[job.ctu];
-      Expected expected = expect(job, pictures_[ctu.picture], ctu.source, tables_[pictures_[ctu.picture].bank],
-                                 coverage_);
-      expected.accept_cycle = cycle_;
-      for (const FsWord& word : expected.writes)
-        pending_writes_[lane].push_back({job.id, describe(job), word});
-      inflight_[lane].push_back(std::move(expected));
-      accept_cycles_[lane].push_back({job.ctu, cycle_});
-      presenting_[lane] = -1;
-      ++accepted_;
-      job.issued = true;
-      while (first_unaccepted_ < order_.size() && order_[first_unaccepted_]->issued) ++first_unaccepted_;
-    }
-
-    // Result payload holds while stalled
-    std::vector<EData> payload(22);
-    payload[0] = *ports.result_id | (EData(*ports.result_cbf) << 8);
-    payload[1] = *ports.result_sse ^ (EData(*ports.result_rate) << 7);
-    for (int word = 0; word < 10; ++word) {
-      payload[2 + word] = ports.result_bottom[word];
-      payload[12 + word] = ports.result_right[word];
-    }
-    const bool held = held_valid_[lane];
-    if (held) {
-      if (!*ports.result_valid) error("lane %d result valid dropped before it was taken", lane);
-      else if (payload != held_payload_[lane]) error("lane %d result payload changed while stalled", lane);
-    }
-    held_valid_[lane] = *ports.result_valid && !*ports.result_ready;
-    held_payload_[lane] = payload;
-
-    // Results in issue order
-    if (*ports.result_valid) {
-      if (inflight_[lane].empty()) {
-        if (!held) error("lane %d result id %d with no job in flight", lane, *ports.result_id);
-      } else if (!inflight_[lane].front().seen_valid) {
-        inflight_[lane].front().seen_valid = true;
-        inflight_[lane].front().valid_cycle = cycle_;
-      }
-    }
-    if (*ports.result_valid && *ports.result_ready && !inflight_[lane].empty()) {
-      const int id = *ports.result_id;
-      auto match = std::find_if(inflight_[lane].begin(), inflight_[lane].end(),
-                                [id](const Expected& e) { return e.job.id == id; });
-      if (match == inflight_[lane].end()) {
-        error("%s: id expected %d seen %d, no job in flight has it", describe(inflight_[lane].front().job).c_str(),
-              inflight_[lane].front().job.id, id);
-        match = inflight_[lane].begin();
-      } else if (match != inflight_[lane].begin()) {
-        error("lane %d result id %d returned ahead of id %d issued before it", lane, id,
-              inflight_[lane].front().job.id);
-      }
-      const Expected expected = *match;
-      if (match == inflight_[lane].begin()) latencies_[lane].push_back(expected.valid_cycle - expected.accept_cycle);
-      check_result(lane, expected);
-      inflight_[lane].erase(match);
-      CtuPlan& ctu = ctus_[expected.job.ctu];
-      ++ctu.results;
-      ctu.last_result_cycle = cycle_;
-      ++results_;
-    }
-
-    // Final store writes
-    if (*ports.fs_en) {
-      const int half = *ports.fs_half;
-      const int addr = *ports.fs_addr;
-      auto& pending = pending_writes_[lane];
-      auto match = std::find_if(pending.begin(), pending.end(), [&](const PendingWrite& p) {
-        return p.word.half == half && p.word.addr == addr;
-      });
-      if (match == pending.end()) {
-        error("lane %d final store write to half %d address %d that no job in flight expects", lane, half, addr);
-      } else {
-        for (int k = 0; k < 16; ++k) {
-          const int recon = int(get_field(ports.fs_recon, kSampleW * k, kSampleW));
-          const int level = int(int16_t(get_field(ports.fs_levels, 16 * k, 16)));
-          if (recon != match->word.recon[k]) {
-            error("%s: store half %d address %d sample %d expected %d seen %d", match->job_text.c_str(), half, addr,
-                  k, match->word.recon[k], recon);
-            break;
-          }
-          if (level != match->word.levels[k]) {
-            error("%s: store half %d address %d level %d expected %d seen %d", match->job_text.c_str(), half, addr,
-                  k, match->word.levels[k], level);
-            break;
-          }
-        }
-        pending.erase(match);
-      }
-    }
-  }
-}
-
-// Content of one CTU slot
-void RdoBench::fill_slot(std::vector<uint16_t>& slot, Content content, const Picture& picture) {
+// Source field of a CTU: the CTU itself plus the neighbours any block of it can reference
+void RdoBench::fill_ctu(Ctu& ctu, const Picture& picture) {
   const int max_value = picture.max_value();
-  slot.assign(kSlotSamples, 0);
   auto uniform = [&](int low, int high) { return low + int(rng_() % uint64_t(high - low + 1)); };
   const int base = uniform(0, max_value);
   const int slope_x = uniform(-3, 3), slope_y = uniform(-3, 3);
   for (int comp = 0; comp < 3; ++comp) {
-    const int size = comp == 0 ? 64 : 32;
-    const int region = comp == 0 ? 16 : 8;
-    std::vector<int> patterns(16);
-    for (int& pattern : patterns) pattern = uniform(0, 5);
-    for (int y = 0; y < size; ++y) {
-      for (int x = 0; x < size; ++x) {
+    const int extent = comp == tpz::kLuma ? 64 : 32;
+    const int width = 2 * extent + 1;
+    ctu.extent[comp] = extent;
+    ctu.field[comp].assign(size_t(width) * width, 0);
+    for (int y = -1; y < 2 * extent; ++y) {
+      for (int x = -1; x < 2 * extent; ++x) {
         int value = 0;
-        switch (content) {
-          case Content::kRandom:
-          case Content::kNoise:
-            value = uniform(0, max_value);
-            break;
+        switch (ctu.content) {
+          case Content::kRandom: value = uniform(0, max_value); break;
           case Content::kSmooth:
-            value = tpz::clip3(0, max_value, base + slope_x * x + slope_y * y + uniform(-2, 2));
+            value = base + slope_x * x + slope_y * y + uniform(-max_value / 64, max_value / 64);
             break;
-          case Content::kFlat:
-            value = base;
-            break;
-          case Content::kExtreme:
-            switch (patterns[(y / region) * 4 + x / region]) {
-              case 0: value = 0; break;
-              case 1: value = max_value; break;
-              case 2: value = ((x + y) & 1) ? max_value : 0; break;
-              case 3: value = (x & 2) ? max_value : 0; break;
-              case 4: value = (y & 1) ? 0 : max_value; break;
-              default: value = (rng_() & 1) ? max_value : 0; break;
-            }
-            break;
+          case Content::kExtreme: value = (((x >> 2) ^ (y >> 1)) & 1) ? max_value : 0; break;
+          case Content::kNoise: value = (rng_() & 1) ? max_value : 0; break;
+          case Content::kFlat: value = base; break;
+          case Content::kRamp: value = base + slope_x * x + slope_y * y; break;
+          case Content::kWhite: value = max_value; break;
         }
-        const int word = comp == 0 ? 2 * y + x / 32 : (comp == 1 ? 128 : 160) + y;
-        slot[word * kWordSamples + x % 32] = uint16_t(value);
+        ctu.field[comp][size_t(y + 1) * width + x + 1] = tpz::clip3(0, max_value, value);
       }
+    }
+  }
+  ctu.slot_image.assign(size_t(kSrcWords) * kWordSamples, 0);
+  for (int y = 0; y < 64; ++y)
+    for (int x = 0; x < 64; ++x) ctu.slot_image[(2 * y + x / 32) * kWordSamples + x % 32] = ctu.sample(0, x, y);
+  for (int y = 0; y < 32; ++y) {
+    for (int x = 0; x < 32; ++x) {
+      ctu.slot_image[(128 + y) * kWordSamples + x] = ctu.sample(1, x, y);
+      ctu.slot_image[(160 + y) * kWordSamples + x] = ctu.sample(2, x, y);
     }
   }
 }
 
-// Substituted references of one job in scan order, refs[0] = p(-1, 2N - 1)
-std::vector<int> RdoBench::make_refs(const CtuPlan& ctu, const Picture& picture, int comp, int x4, int y4,
-                                     int log2_size) {
+int RdoBench::add_job(int ctu_index, int lane, int comp, int x4, int y4, int log2_size, int mode, bool chain,
+                      bool buf) {
+  const Ctu& ctu = ctus_[ctu_index];
+  const Picture& picture = spec_->pictures[ctu.picture];
+  Job job;
+  job.index = int(jobs_.size());
+  job.lane = lane;
+  job.ctu = ctu_index;
+  job.tag = picture.tag;
+  job.comp = comp;
+  job.x4 = x4;
+  job.y4 = y4;
+  job.log2_size = log2_size;
+  job.mode = mode;
+  job.qp = ctu.qp;
+  job.chain = chain;
+  job.buf = buf;
+
+  // References mostly from the field around the block, some random and some nearly linear
   const int size = 1 << log2_size;
-  const int count = 4 * size + 1;
+  const int style = int(rng_() % 10);
+  job.refs.assign(4 * size + 1, 0);
+  const int x0 = 4 * x4, y0 = 4 * y4;
   const int max_value = picture.max_value();
-  const std::vector<uint16_t>& slot = ctu.source;
-  const int plane = comp == 0 ? 64 : 32;
-  std::vector<int> refs(count);
-  auto uniform = [&](int low, int high) { return low + int(rng_() % uint64_t(high - low + 1)); };
-
-  // A few jobs see no available neighbour at all
-  if (rng_() % 16 == 0) return std::vector<int>(count, 1 << (picture.bit_depth() - 1));
-  switch (ctu.content) {
-    case Content::kRandom:
-      for (int& value : refs) value = uniform(0, max_value);
-      break;
-    case Content::kNoise: {
-      const int kind = uniform(0, 2);
-      for (int& value : refs) value = kind == 0 ? uniform(0, max_value) : kind == 1 ? 0 : max_value;
-      break;
-    }
-    case Content::kSmooth:
-    case Content::kFlat:
-      for (int k = 0; k < count; ++k) {
-        const int x = k < 2 * size ? -1 : k - 2 * size - 1;
-        const int y = k <= 2 * size ? 2 * size - 1 - k : -1;
-        const int px = std::clamp(4 * x4 + x, 0, plane - 1), py = std::clamp(4 * y4 + y, 0, plane - 1);
-        const int noise = ctu.content == Content::kFlat ? 0 : uniform(-3, 3);
-        refs[k] = tpz::clip3(0, max_value, original(slot, comp, px, py) + noise);
-      }
-      break;
-    case Content::kExtreme: {
-      const int kind = uniform(0, 3);
-      for (int k = 0; k < count; ++k) {
-        refs[k] = kind == 0 ? 0 : kind == 1 ? max_value : kind == 2 ? ((k & 1) ? max_value : 0)
-                                                                    : ((rng_() & 1) ? max_value : 0);
-      }
-      break;
-    }
+  const int start = int(rng_() % uint64_t(max_value + 1));
+  const int step = int(rng_() % 5) - 2;
+  const bool zero = int(rng_() % 100) < spec_->zero_refs_percent;
+  for (int k = 0; k <= 4 * size; ++k) {
+    const int x = k <= 2 * size ? -1 : k - 2 * size - 1;
+    const int y = k <= 2 * size ? 2 * size - 1 - k : -1;
+    if (style < 7) job.refs[k] = ctu.sample(comp, x0 + x, y0 + y);
+    else if (style < 9) job.refs[k] = tpz::clip3(0, max_value, start + step * (k - 2 * size) + int(rng_() % 3) - 1);
+    else job.refs[k] = int(rng_() % uint64_t(max_value + 1));
+    if (zero) job.refs[k] = 0;
   }
-  return refs;
+  expect(job, picture, ctu, tables_[picture.bank]);
+  jobs_.push_back(job);
+  lane_jobs_[lane].push_back(job.index);
+  ctus_[ctu_index].jobs.push_back(job.index);
+  return job.index;
 }
 
-CtuPlan RdoBench::plan_ctu(const TestSpec& spec, int index) {
-  CtuPlan ctu;
-  ctu.index = index;
-  ctu.picture = index % int(spec.pictures.size());
-  const Picture& picture = spec.pictures[ctu.picture];
-  ctu.qp = spec.ctu_qps.empty() ? picture.qp : spec.ctu_qps[index % spec.ctu_qps.size()];
-  ctu.half = index & 1;
-  ctu.content = spec.contents[index % spec.contents.size()];
+void RdoBench::add_commit(int lane, bool buf, int comp, int x4, int y4, int log2_size, bool half,
+                          std::vector<int> prereqs) {
+  Commit commit;
+  commit.lane = lane;
+  commit.buf = buf;
+  commit.comp = comp;
+  commit.x4 = x4;
+  commit.y4 = y4;
+  commit.log2_size = log2_size;
+  commit.half = half;
+  commit.prereqs = std::move(prereqs);
+  lane_commits_[lane].push_back(int(commits_.size()));
+  commits_.push_back(commit);
+}
 
-  // Any slot rdo does not hold, as fetch would hand over
-  std::vector<int> free_slots;
-  for (int slot = 0; slot < kNumSlots; ++slot)
-    if (slot_owner_[slot] < 0 && (index == 0 || slot != ctus_[index - 1].slot)) free_slots.push_back(slot);
-  ctu.slot = free_slots[rng_() % free_slots.size()];
-  fill_slot(ctu.source, ctu.content, picture);
-  slots_[ctu.slot] = ctu.source;
-
-  // Blocks of the CTU: (comp, x4, y4)
-  std::vector<std::array<int, 3>> blocks;
-  if (spec.pattern == Pattern::kRandom) {
-    std::vector<std::array<int, 3>> luma, chroma;
-    for (int n = 0; n < spec.random_jobs; ++n) {
-      const int comp = int(rng_() % 3);
-      if (comp == 0) luma.push_back({0, 4 * int(rng_() % 4), 4 * int(rng_() % 4)});
-      else chroma.push_back({comp, 2 * int(rng_() % 4), 2 * int(rng_() % 4)});
-    }
-
-    // Luma stays in 32x32 quadrant order, as the tree walks it
-    auto quadrant = [](const std::array<int, 3>& b) { return (b[2] / 8) * 2 + b[1] / 8; };
-    std::stable_sort(luma.begin(), luma.end(),
-                     [&](const auto& a, const auto& b) { return quadrant(a) < quadrant(b); });
-    size_t next_luma = 0, next_chroma = 0;
-    while (next_luma < luma.size() || next_chroma < chroma.size()) {
-      const bool take_luma = next_chroma == chroma.size() || (next_luma < luma.size() && rng_() % 3 == 0);
-      blocks.push_back(take_luma ? luma[next_luma++] : chroma[next_chroma++]);
-    }
-  } else {
-    // A CTU at the right or bottom picture edge codes only the CUs inside the picture
-    int columns = 4, rows = 4;
-    if (spec.pattern == Pattern::kEdge && rng_() % 4 != 0) {
-      columns = 1 + int(rng_() % 4);
-      rows = 1 + int(rng_() % 4);
-    }
-    for (int cu = 0; cu < 16; ++cu) {
-      int cx, cy;
-      zorder_position(cu, cx, cy);
-      if (cx >= columns || cy >= rows) continue;
-      if (spec.pattern != Pattern::kChromaOnly) blocks.push_back({0, 4 * cx, 4 * cy});
-      if (spec.pattern != Pattern::kLumaOnly) {
-        blocks.push_back({1, 2 * cx, 2 * cy});
-        blocks.push_back({2, 2 * cx, 2 * cy});
+// Every component, size and mode once, at random aligned positions
+void RdoBench::plan_all_modes(int ctu) {
+  for (int comp = 0; comp < 3; ++comp) {
+    if (spec_->chroma_only && comp == 0) continue;
+    const int extent = comp == 0 ? 64 : 32;
+    for (int log2_size = 2; log2_size <= 5; ++log2_size) {
+      const int units = extent >> log2_size;
+      for (int mode = 0; mode < tpz::kModeDiag + 1; ++mode) {
+        const int lane = int(rng_() & 1);
+        const int x4 = int(rng_() % units) << (log2_size - 2);
+        const int y4 = int(rng_() % units) << (log2_size - 2);
+        const bool chain = int(rng_() % 100) < spec_->chain_percent;
+        const int job = add_job(ctu, lane, comp, x4, y4, log2_size, mode, chain, rng_() & 1);
+        if (int(rng_() % 100) < spec_->commit_percent)
+          add_commit(lane, jobs_[job].buf, comp, x4, y4, log2_size, rng_() & 1, {job});
       }
     }
   }
-
-  for (size_t n = 0; n < blocks.size(); ++n) {
-    Job job;
-    job.id = next_id_;
-    next_id_ = (next_id_ + 1) % 256;
-    job.ctu = index;
-    job.tag = picture.tag;
-    job.comp = blocks[n][0];
-    job.x4 = blocks[n][1];
-    job.y4 = blocks[n][2];
-    job.log2_size = job.comp == 0 ? 4 : 3;
-    job.mode = tpz::kModeDc;
-    job.qp = ctu.qp;
-    job.fs_half = ctu.half;
-    job.write_fs = true;
-    if (spec.pattern == Pattern::kRandom) {
-      job.write_fs = rng_() % 2;
-      job.fs_half = rng_() % 2;
-    }
-    switch (spec.lanes) {
-      case LaneMap::kAlternate: job.lane = job.comp == 0 ? 0 : 1; break;
-      case LaneMap::kRandom: job.lane = int(rng_() % 2); break;
-      case LaneMap::kLane0: job.lane = 0; break;
-      case LaneMap::kLane1: job.lane = 1; break;
-      case LaneMap::kSplit: job.lane = int(n % 2); break;
-    }
-    job.refs = make_refs(ctu, picture, job.comp, job.x4, job.y4, job.log2_size);
-    ctu.jobs.push_back(std::move(job));
-  }
-  return ctu;
 }
 
-void RdoBench::present(int lane, const Job& job) {
+void RdoBench::plan_random(int ctu) {
+  for (int n = 0; n < spec_->random_jobs; ++n) {
+    int comp = int(rng_() % 4);
+    comp = comp == 3 ? 0 : comp;
+    if (spec_->chroma_only) comp = 1 + int(rng_() & 1);
+    const int log2_size = 2 + int(rng_() % 4);
+    const int units = (comp == 0 ? 64 : 32) >> log2_size;
+    const int x4 = int(rng_() % units) << (log2_size - 2);
+    const int y4 = int(rng_() % units) << (log2_size - 2);
+    const int lane = int(rng_() & 1);
+    const bool chain = int(rng_() % 100) < spec_->chain_percent;
+    const int job = add_job(ctu, lane, comp, x4, y4, log2_size, int(rng_() % 35), chain, rng_() & 1);
+    if (int(rng_() % 100) < spec_->commit_percent)
+      add_commit(lane, jobs_[job].buf, comp, x4, y4, log2_size, rng_() & 1, {job});
+  }
+}
+
+// Random quadtree of blocks in z-order
+void RdoBench::split_region(int ctu, int lane, bool buf, int comp, int x4, int y4, int log2_size,
+                            std::vector<int>& leaves) {
+  const bool split = log2_size > 2 && rng_() % 100 < 55;
+  if (!split) {
+    leaves.push_back(add_job(ctu, lane, comp, x4, y4, log2_size, int(rng_() % 35), rng_() % 100 < 50, buf));
+    return;
+  }
+  const int half = 1 << (log2_size - 3);
+  for (int k = 0; k < 4; ++k)
+    split_region(ctu, lane, buf, comp, x4 + (k & 1) * half, y4 + (k >> 1) * half, log2_size - 1, leaves);
+}
+
+// Regions tiled by jobs on one lane and buffer, then committed whole
+void RdoBench::plan_tiles(int ctu) {
+  for (int region = 0; region < 6; ++region) {
+    const int lane = region & 1;
+    const bool buf = (region >> 1) & 1;
+    const int comp = region < 2 ? 0 : int(rng_() % 3);
+    const int log2_size = 3 + int(rng_() % 3);
+    const int units = (comp == 0 ? 64 : 32) >> log2_size;
+    const int x4 = int(rng_() % units) << (log2_size - 2);
+    const int y4 = int(rng_() % units) << (log2_size - 2);
+    std::vector<int> leaves;
+    split_region(ctu, lane, buf, comp, x4, y4, log2_size, leaves);
+    add_commit(lane, buf, comp, x4, y4, log2_size, rng_() & 1, leaves);
+  }
+}
+
+// Chain jobs behind background blocks on both lanes, each chain job waiting for the result before it
+void RdoBench::plan_latency(int ctu) {
+  const int chain_log2 = spec_->chain_log2, background_log2 = spec_->background_log2;
+  for (int lane = 0; lane < 2; ++lane) {
+    int previous = -1;
+    for (int n = 0; n < 12; ++n) {
+      const int bg_units = 64 >> background_log2;
+      add_job(ctu, lane, 0, int(rng_() % bg_units) << (background_log2 - 2),
+              int(rng_() % bg_units) << (background_log2 - 2), background_log2, int(rng_() % 35), false, false);
+      const int units = 64 >> chain_log2;
+      const int job = add_job(ctu, lane, 0, int(rng_() % units) << (chain_log2 - 2),
+                              int(rng_() % units) << (chain_log2 - 2), chain_log2, int(rng_() % 35), true, true);
+      jobs_[job].after = previous;
+      jobs_[job].delay = int(rng_() % 3);
+      previous = job;
+    }
+  }
+}
+
+// Back-to-back background jobs of one size on both lanes
+void RdoBench::plan_rate(int ctu) {
+  const int log2_size = spec_->rate_log2;
+  for (int lane = 0; lane < 2; ++lane) {
+    for (int n = 0; n < 48; ++n) {
+      const int comp = spec_->chroma_only ? 1 + (n & 1) : 0;
+      const int units = (comp == 0 ? 64 : 32) >> log2_size;
+      add_job(ctu, lane, comp, int(rng_() % units) << (log2_size - 2), int(rng_() % units) << (log2_size - 2),
+              log2_size, int(rng_() % 35), false, rng_() & 1);
+    }
+  }
+}
+
+void RdoBench::plan(const TestSpec& spec) {
+  ctus_.clear();
+  jobs_.clear();
+  commits_.clear();
+  for (int lane = 0; lane < 2; ++lane) {
+    lane_jobs_[lane].clear();
+    lane_commits_[lane].clear();
+  }
+  for (int index = 0; index < spec.ctus; ++index) {
+    Ctu ctu;
+    ctu.picture = index % int(spec.pictures.size());
+    ctu.qp = spec.qps.empty() ? spec.pictures[ctu.picture].qp : spec.qps[index % spec.qps.size()];
+    ctu.content = spec.contents[index % spec.contents.size()];
+    fill_ctu(ctu, spec.pictures[ctu.picture]);
+    ctus_.push_back(std::move(ctu));
+    switch (spec.pattern) {
+      case Pattern::kAllModes: plan_all_modes(index); break;
+      case Pattern::kRandom: plan_random(index); break;
+      case Pattern::kTiles: plan_tiles(index); break;
+      case Pattern::kLatency: plan_latency(index); break;
+      case Pattern::kRate: plan_rate(index); break;
+    }
+  }
+}
+
+void RdoBench::clear_run_state() {
+  next_ctu_ = 0;
+  ctu_offered_ = false;
+  for (int lane = 0; lane < 2; ++lane) {
+    job_head_[lane] = commit_head_[lane] = 0;
+    presenting_[lane] = offering_commit_[lane] = -1;
+    gap_[lane] = 0;
+    inflight_[lane].clear();
+    accepted_order_[lane].clear();
+    open_commits_[lane].clear();
+    held_valid_[lane] = false;
+    for (auto& buffer : scratch_[lane])
+      for (ScratchWord& word : buffer) word = ScratchWord();
+  }
+  for (int& owner : slot_owner_) owner = -1;
+  read_ctu_ = -1;
+  for (Ctu& ctu : ctus_) {
+    ctu.started = ctu.released = false;
+    ctu.slot = -1;
+    ctu.reads = 0;
+  }
+  for (Job& job : jobs_) {
+    job.id = -1;
+    job.accepted = job.delivered = job.seen_valid = false;
+  }
+  for (Commit& commit : commits_) {
+    commit.words.clear();
+    commit.written.clear();
+  }
+  accepted_ = delivered_ = commits_done_ = out_of_order_ = paired_accepts_ = 0;
+}
+
+// A job may not write scratch words that an open commit of its lane still has to read
+bool RdoBench::job_blocked(const Job& job) const {
+  if (!ctus_[job.ctu].started) return true;
+  if (job.after >= 0) {
+    const Job& before = jobs_[job.after];
+    if (!before.delivered || cycle_ < before.deliver_cycle + 1 + uint64_t(job.delay)) return true;
+  }
+  std::vector<int> open(open_commits_[job.lane].begin(), open_commits_[job.lane].end());
+  if (offering_commit_[job.lane] >= 0) open.push_back(offering_commit_[job.lane]);
+  for (int index : open) {
+    const Commit& commit = commits_[index];
+    if (commit.buf != job.buf) continue;
+    for (int address : region_addresses(commit.comp, commit.x4, commit.y4, commit.log2_size))
+      for (const FsWord& word : job.words)
+        if (word.addr == address) return true;
+  }
+  return false;
+}
+
+// A commit goes out once every word it copies was delivered in an earlier cycle, with no job in flight on them
+// and no other lane's open commit writing the same store words
+bool RdoBench::commit_ready_to_offer(const Commit& commit) const {
+  for (int prereq : commit.prereqs)
+    if (!jobs_[prereq].delivered) return false;
+  const std::vector<int> addresses = region_addresses(commit.comp, commit.x4, commit.y4, commit.log2_size);
+  for (int address : addresses) {
+    const ScratchWord& word = scratch_[commit.lane][commit.buf][address];
+    if (!word.valid || word.cycle >= cycle_) return false;
+  }
+  std::vector<int> busy;
+  for (const auto& entry : inflight_[commit.lane]) busy.push_back(entry.second);
+  if (presenting_[commit.lane] >= 0) busy.push_back(presenting_[commit.lane]);
+  for (int index : busy) {
+    const Job& job = jobs_[index];
+    if (job.buf != commit.buf) continue;
+    for (const FsWord& word : job.words)
+      if (std::find(addresses.begin(), addresses.end(), word.addr) != addresses.end()) return false;
+  }
+  std::vector<int> open(open_commits_[1 - commit.lane].begin(), open_commits_[1 - commit.lane].end());
+  if (offering_commit_[1 - commit.lane] >= 0) open.push_back(offering_commit_[1 - commit.lane]);
+  for (int index : open) {
+    const Commit& other = commits_[index];
+    if (other.half != commit.half) continue;
+    for (int address : region_addresses(other.comp, other.x4, other.y4, other.log2_size))
+      if (std::find(addresses.begin(), addresses.end(), address) != addresses.end()) return false;
+  }
+  return true;
+}
+
+// IDs are unique among the jobs in flight or offered on both lanes
+int RdoBench::free_id(int lane) {
+  for (int attempt = 0; attempt < 256; ++attempt) {
+    next_id_ = (next_id_ + 1) & 0xff;
+    const int other = presenting_[1 - lane];
+    if (!inflight_[0].count(next_id_) && !inflight_[1].count(next_id_) && (other < 0 || jobs_[other].id != next_id_))
+      return next_id_;
+  }
+  return -1;
+}
+
+void RdoBench::present_job(int lane, Job& job) {
   LanePorts& ports = lanes_[lane];
   *ports.job_valid = 1;
   *ports.job_id = uint8_t(job.id);
@@ -807,400 +777,622 @@ void RdoBench::present(int lane, const Job& job) {
   *ports.job_log2_size = uint8_t(job.log2_size);
   *ports.job_mode = uint8_t(job.mode);
   *ports.job_qp = uint8_t(job.qp);
-  *ports.job_fs_half = job.fs_half;
-  *ports.job_write_fs = job.write_fs;
-  for (int word = 0; word < (kMaxRefs * kSampleW + 31) / 32; ++word) ports.job_refs[word] = 0;
+  *ports.job_chain = job.chain;
+  *ports.job_scratch = job.buf;
+
+  // Entries above 4N are don't-care, so they carry noise
+  for (int word = 0; word < (kMaxRefs * kSampleW + 31) / 32; ++word) ports.job_refs[word] = EData(rng_());
   for (size_t k = 0; k < job.refs.size(); ++k) set_field(ports.job_refs, kSampleW * int(k), kSampleW, job.refs[k]);
 }
 
-bool RdoBench::drain_done() const {
-  for (int lane = 0; lane < 2; ++lane)
-    if (!inflight_[lane].empty() || !pending_writes_[lane].empty()) return false;
-  for (int slot = 0; slot < kNumSlots; ++slot)
-    if (slot_owner_[slot] >= 0) return false;
+void RdoBench::check_result(int lane, const Job& job) {
+  const LanePorts& ports = lanes_[lane];
+  const int size = 1 << job.log2_size;
+  const std::string text = describe(job);
+  if (*ports.result_sse != job.sse) error("%s: sse expected %u seen %u", text.c_str(), job.sse, *ports.result_sse);
+  if (*ports.result_rate != job.rate)
+    error("%s: rate expected %u seen %u", text.c_str(), job.rate, *ports.result_rate);
+  if (bool(*ports.result_cbf) != job.cbf)
+    error("%s: cbf expected %d seen %d", text.c_str(), int(job.cbf), int(*ports.result_cbf));
+  for (int k = 0; k < size; ++k) {
+    const int bottom = int(get_field(ports.result_bottom, kSampleW * k, kSampleW));
+    if (bottom != job.bottom[k]) {
+      error("%s: bottom[%d] expected %d seen %d", text.c_str(), k, job.bottom[k], bottom);
+      break;
+    }
+  }
+  for (int k = 0; k < size; ++k) {
+    const int right = int(get_field(ports.result_right, kSampleW * k, kSampleW));
+    if (right != job.right[k]) {
+      error("%s: right[%d] expected %d seen %d", text.c_str(), k, job.right[k], right);
+      break;
+    }
+  }
+}
+
+void RdoBench::monitor() {
+  if (in_reset_) return;
+
+  // CTU start
+  if (dut_->ctu_valid && dut_->ctu_ready) {
+    Ctu& ctu = ctus_[next_ctu_];
+    ctu.started = true;
+    ctu.start_cycle = cycle_;
+    slot_owner_[ctu.slot] = next_ctu_;
+    ctu_offered_ = false;
+    ++next_ctu_;
+    progress_cycle_ = cycle_;
+  }
+
+  // Slot reads and return
+  if (dut_->src_en) {
+    const int slot = dut_->src_slot;
+    if (slot >= kNumSlots || slot_owner_[slot] < 0) {
+      error("read of slot %d word %d, which rdo does not hold", slot, int(dut_->src_addr));
+    } else if (dut_->src_addr >= kSrcWords) {
+      error("read of slot %d word %d, past the slot", slot, int(dut_->src_addr));
+    } else {
+      read_ctu_ = slot_owner_[slot];
+      read_addr_ = dut_->src_addr;
+      ++ctus_[slot_owner_[slot]].reads;
+    }
+  }
+  if (dut_->release_valid) {
+    const int slot = dut_->release_slot;
+    if (slot >= kNumSlots || slot_owner_[slot] < 0) {
+      error("return of slot %d, which rdo does not hold", slot);
+    } else {
+      Ctu& ctu = ctus_[slot_owner_[slot]];
+      ctu.released = true;
+      ctu.release_cycle = cycle_;
+      slot_owner_[slot] = -1;
+    }
+  }
+
+  paired_accepts_ += *lanes_[0].job_valid && *lanes_[0].job_ready && *lanes_[1].job_valid && *lanes_[1].job_ready;
+  for (int lane = 0; lane < 2; ++lane) {
+    LanePorts& ports = lanes_[lane];
+
+    // Job handshake
+    if (*ports.job_valid && *ports.job_ready) {
+      Job& job = jobs_[presenting_[lane]];
+      job.accepted = true;
+      job.accept_cycle = cycle_;
+      inflight_[lane][job.id] = job.index;
+      accepted_order_[lane].push_back(job.index);
+      presenting_[lane] = -1;
+      ++job_head_[lane];
+      ++accepted_;
+      progress_cycle_ = cycle_;
+    }
+
+    // Result payload holds while stalled
+    std::vector<EData> payload(22);
+    payload[0] = *ports.result_id | (EData(*ports.result_cbf) << 8);
+    payload[1] = *ports.result_sse ^ (EData(*ports.result_rate) << 7);
+    for (int word = 0; word < 10; ++word) {
+      payload[2 + word] = ports.result_bottom[word];
+      payload[12 + word] = ports.result_right[word];
+    }
+    if (held_valid_[lane]) {
+      if (!*ports.result_valid) error("lane %d result valid dropped before it was taken", lane);
+      else if (payload != held_payload_[lane]) error("lane %d result payload changed while stalled", lane);
+    }
+    held_valid_[lane] = *ports.result_valid && !*ports.result_ready;
+    held_payload_[lane] = payload;
+
+    // Results matched by ID
+    if (*ports.result_valid) {
+      auto match = inflight_[lane].find(*ports.result_id);
+      if (match == inflight_[lane].end()) {
+        if (*ports.result_ready) error("lane %d result id %d with no such job in flight", lane, *ports.result_id);
+      } else {
+        Job& job = jobs_[match->second];
+        if (!job.seen_valid) {
+          job.seen_valid = true;
+          job.valid_cycle = cycle_;
+        }
+        if (*ports.result_ready) {
+          check_result(lane, job);
+          for (int older : accepted_order_[lane]) {
+            if (older == job.index) break;
+            if (!jobs_[older].delivered) {
+              ++out_of_order_;
+              break;
+            }
+          }
+          job.delivered = true;
+          job.deliver_cycle = cycle_;
+          inflight_[lane].erase(match);
+          for (const FsWord& word : job.words) {
+            ScratchWord& entry = scratch_[lane][job.buf][word.addr];
+            entry.valid = true;
+            entry.cycle = cycle_;
+            entry.word = word;
+          }
+          ++delivered_;
+          progress_cycle_ = cycle_;
+        }
+      }
+    }
+
+    // Commit handshake takes its words from the scratch model
+    if (*ports.commit_valid && *ports.commit_ready) {
+      Commit& commit = commits_[offering_commit_[lane]];
+      for (int address : region_addresses(commit.comp, commit.x4, commit.y4, commit.log2_size))
+        commit.words.push_back(scratch_[lane][commit.buf][address].word);
+      commit.written.assign(commit.words.size(), false);
+      open_commits_[lane].push_back(offering_commit_[lane]);
+      offering_commit_[lane] = -1;
+      ++commit_head_[lane];
+      progress_cycle_ = cycle_;
+    }
+
+    // Final store writes belong to the open commits of the lane
+    if (*ports.fs_en) {
+      const int address = *ports.fs_addr;
+      const bool half = *ports.fs_half;
+      bool matched = false;
+      for (int index : open_commits_[lane]) {
+        Commit& commit = commits_[index];
+        if (commit.half != half) continue;
+        for (size_t w = 0; w < commit.words.size() && !matched; ++w) {
+          if (commit.words[w].addr != address || commit.written[w]) continue;
+          matched = true;
+          commit.written[w] = true;
+          const FsWord& want = commit.words[w];
+          for (int k = 0; k < 16; ++k) {
+            const int recon = int(get_field(ports.fs_recon, kSampleW * k, kSampleW));
+            const int level = int(int16_t(get_field(ports.fs_levels, 16 * k, 16)));
+            if (recon != want.recon[k]) {
+              error("%s: store word %d sample %d expected %d seen %d", describe(commit).c_str(), address, k,
+                    want.recon[k], recon);
+              break;
+            }
+            if (level != want.levels[k]) {
+              error("%s: store word %d level %d expected %d seen %d", describe(commit).c_str(), address, k,
+                    want.levels[k], level);
+              break;
+            }
+          }
+        }
+        if (matched) break;
+      }
+      if (!matched) error("lane %d wrote store half %d word %d, which no open commit copies", lane, int(half), address);
+    }
+
+    // Done pulses in commit order
+    if (*ports.commit_done) {
+      if (open_commits_[lane].empty()) {
+        error("lane %d commit done with no commit open", lane);
+      } else {
+        Commit& commit = commits_[open_commits_[lane].front()];
+        const int missing = int(std::count(commit.written.begin(), commit.written.end(), false));
+        if (missing) error("%s: done with %d of %zu words not written", describe(commit).c_str(), missing,
+                           commit.words.size());
+        open_commits_[lane].pop_front();
+        ++commits_done_;
+        progress_cycle_ = cycle_;
+      }
+    }
+  }
+}
+
+// Inputs for the coming cycle
+void RdoBench::drive() {
+  const TestSpec& spec = *spec_;
+
+  // Next CTU start once every job of the CTUs before it is accepted
+  if (!ctu_offered_ && next_ctu_ < int(ctus_.size())) {
+    bool ready = true;
+    for (int c = 0; c < next_ctu_ && ready; ++c)
+      for (int index : ctus_[c].jobs) ready = ready && jobs_[index].accepted;
+    if (!spec.overlap)
+      for (const Job& job : jobs_) ready = ready && (!job.accepted || job.delivered);
+    int slot = -1;
+    for (int s = 0; s < kNumSlots && slot < 0; ++s) {
+      bool used = slot_owner_[s] >= 0;
+      for (const Ctu& ctu : ctus_) used = used || (ctu.slot == s && !ctu.started);
+      if (!used) slot = s;
+    }
+    if (ready && slot >= 0) {
+      ctus_[next_ctu_].slot = slot;
+      ctu_offered_ = true;
+    }
+  }
+  if (ctu_offered_) {
+    const Ctu& ctu = ctus_[next_ctu_];
+    dut_->ctu_valid = 1;
+    dut_->ctu_tag = spec.pictures[ctu.picture].tag;
+    dut_->ctu_x = uint8_t(next_ctu_ % 30);
+    dut_->ctu_y = uint8_t(next_ctu_ / 30);
+    dut_->ctu_qp = uint8_t(ctu.qp);
+    dut_->ctu_first = next_ctu_ == 0;
+    dut_->ctu_last = next_ctu_ == int(ctus_.size()) - 1;
+    dut_->ctu_slot = uint8_t(ctu.slot);
+  } else {
+    dut_->ctu_valid = 0;
+  }
+
+  for (int lane = 0; lane < 2; ++lane) {
+    LanePorts& ports = lanes_[lane];
+
+    // Jobs in plan order per lane, with random gaps
+    if (presenting_[lane] < 0 && job_head_[lane] < lane_jobs_[lane].size()) {
+      Job& job = jobs_[lane_jobs_[lane][job_head_[lane]]];
+      if (gap_[lane] > 0) {
+        --gap_[lane];
+      } else if (!job_blocked(job) && (job.id = free_id(lane)) >= 0) {
+        presenting_[lane] = job.index;
+        job.offer_cycle = cycle_;
+        present_job(lane, job);
+        gap_[lane] = spec.max_gap ? int(rng_() % (spec.max_gap + 1)) : 0;
+      }
+    }
+    if (presenting_[lane] < 0) *ports.job_valid = 0;
+
+    // Commits in plan order per lane
+    if (offering_commit_[lane] < 0 && commit_head_[lane] < lane_commits_[lane].size()) {
+      const int index = lane_commits_[lane][commit_head_[lane]];
+      if (commit_ready_to_offer(commits_[index])) offering_commit_[lane] = index;
+    }
+    if (offering_commit_[lane] >= 0) {
+      const Commit& commit = commits_[offering_commit_[lane]];
+      *ports.commit_valid = 1;
+      *ports.commit_scratch = commit.buf;
+      *ports.commit_comp = uint8_t(commit.comp);
+      *ports.commit_x4 = uint8_t(commit.x4);
+      *ports.commit_y4 = uint8_t(commit.y4);
+      *ports.commit_log2_size = uint8_t(commit.log2_size);
+      *ports.commit_fs_half = commit.half;
+    } else {
+      *ports.commit_valid = 0;
+    }
+
+    *ports.result_ready = int(rng_() % 100) >= spec.stall_percent;
+  }
+}
+
+// One pass over the plan; false when it stopped early or got stuck
+bool RdoBench::phase(int stop_after_jobs) {
+  clear_run_state();
+  reset();
+  progress_cycle_ = cycle_;
+  const uint64_t start = cycle_;
+  for (;;) {
+    const bool jobs_done = delivered_ == int(jobs_.size());
+    const bool commits_done = commits_done_ == int(commits_.size());
+    if (jobs_done && commits_done && next_ctu_ == int(ctus_.size())) break;
+    drive();
+    cycle();
+    if (stop_after_jobs >= 0 && accepted_ >= stop_after_jobs) {
+      std::printf("INFO %s: reset after %d jobs, %d results, %d commits at cycle %llu\n", spec_->name.c_str(),
+                  accepted_, delivered_, commits_done_, (unsigned long long)(cycle_ - start));
+      return false;
+    }
+    if (test_assertions_ > kMaxAssertions) {
+      error("stopped after %d bound checker assertion failures", test_assertions_);
+      return false;
+    }
+    if (cycle_ - progress_cycle_ > kStuckCycles) {
+      int open = 0;
+      for (int lane = 0; lane < 2; ++lane) open += int(open_commits_[lane].size());
+      error("no progress for %d cycles: %d of %zu CTUs started, %d of %zu jobs accepted, %d results, %d of %zu "
+            "commits done, %d open", kStuckCycles, next_ctu_, ctus_.size(), accepted_, jobs_.size(), delivered_,
+            commits_done_, commits_.size(), open);
+      for (int lane = 0; lane < 2; ++lane)
+        for (const auto& entry : inflight_[lane]) error("%s: no result", describe(jobs_[entry.second]).c_str());
+      return false;
+    }
+  }
+
+  // Stray writes and done pulses after the last commit
+  drive_idle();
+  for (int i = 0; i < 200; ++i) {
+    for (LanePorts& lane : lanes_) *lane.result_ready = 1;
+    cycle();
+  }
+  for (size_t index = 0; index < ctus_.size(); ++index)
+    if (!ctus_[index].released) error("slot %d of CTU %zu never returned", ctus_[index].slot, index);
+  std::printf("INFO %s: %zu CTUs, %d jobs, %d commits in %llu cycles, %d results out of issue order, both lanes took "
+              "a job in %d cycles\n", spec_->name.c_str(), ctus_.size(), accepted_, commits_done_,
+              (unsigned long long)(cycle_ - start), out_of_order_, paired_accepts_);
   return true;
+}
+
+void RdoBench::measure() {
+  const TestSpec& spec = *spec_;
+
+  // Fill time of the original cache
+  uint64_t fill_max = 0;
+  int reads = 0;
+  for (const Ctu& ctu : ctus_) {
+    if (ctu.released) fill_max = std::max(fill_max, ctu.release_cycle - ctu.start_cycle);
+    reads += ctu.reads;
+  }
+  std::printf("INFO %s: slot held at most %llu cycles from CTU start, %d slot reads\n", spec.name.c_str(),
+              (unsigned long long)fill_max, reads);
+
+  // Level range reached
+  int max_level = 0, clipped = 0, coded = 0, strong = 0;
+  for (const Job& job : jobs_) {
+    max_level = std::max(max_level, job.max_level);
+    clipped += job.clipped_levels;
+    coded += job.cbf;
+    strong += job.strong_used;
+  }
+  std::printf("INFO %s: %d of %zu blocks coded, largest level %d, %d levels at the clipping limit, %d blocks with "
+              "strong smoothing\n", spec.name.c_str(), coded, jobs_.size(), max_level, clipped, strong);
+
+  // Latency by size, chain jobs and all jobs
+  for (int log2_size = 2; log2_size <= 5; ++log2_size) {
+    std::vector<uint64_t> latencies, all, offered;
+    for (const Job& job : jobs_) {
+      if (job.log2_size != log2_size || !job.seen_valid) continue;
+      all.push_back(job.valid_cycle - job.accept_cycle);
+      if (job.chain) latencies.push_back(all.back());
+      if (job.chain) offered.push_back(job.valid_cycle - job.offer_cycle);
+    }
+    const int size = 1 << log2_size;
+    if (spec.check_latency && log2_size == spec.chain_log2 && latencies.empty())
+      error("no chain %dx%d result to measure", size, size);
+    if (!all.empty()) {
+      std::sort(all.begin(), all.end());
+      std::printf("INFO %s: %dx%d latency %llu to %llu cycles over %zu jobs\n", spec.name.c_str(), size, size,
+                  (unsigned long long)all.front(), (unsigned long long)all.back(), all.size());
+    }
+    if (latencies.empty()) continue;
+    std::sort(latencies.begin(), latencies.end());
+    std::sort(offered.begin(), offered.end());
+    std::printf("INFO %s: chain %dx%d latency %llu to %llu cycles over %zu jobs, %llu to %llu from the first offer\n",
+                spec.name.c_str(), size, size, (unsigned long long)latencies.front(),
+                (unsigned long long)latencies.back(), latencies.size(), (unsigned long long)offered.front(),
+                (unsigned long long)offered.back());
+    if (spec.check_latency && latency_limit(log2_size) && int(latencies.back()) > latency_limit(log2_size))
+      error("chain %dx%d latency %llu over the limit of %d cycles", size, size,
+            (unsigned long long)latencies.back(), latency_limit(log2_size));
+  }
+
+  // Issue rate between accepts of one CTU
+  if (spec.check_rate) {
+    for (int lane = 0; lane < 2; ++lane) {
+      std::vector<uint64_t> gaps;
+      const std::vector<int>& order = accepted_order_[lane];
+      for (size_t i = 1; i < order.size(); ++i) {
+        const Job& before = jobs_[order[i - 1]];
+        const Job& job = jobs_[order[i]];
+        if (before.ctu == job.ctu) gaps.push_back(job.accept_cycle - before.accept_cycle);
+      }
+      if (gaps.empty()) {
+        error("lane %d took no two jobs of one CTU", lane);
+        continue;
+      }
+      std::sort(gaps.begin(), gaps.end());
+      const uint64_t median = gaps[gaps.size() / 2];
+      const int size = 1 << spec.rate_log2;
+      std::printf("INFO %s: lane %d %dx%d issue interval min %llu median %llu max %llu cycles, %.1f samples a cycle\n",
+                  spec.name.c_str(), lane, size, size, (unsigned long long)gaps.front(), (unsigned long long)median,
+                  (unsigned long long)gaps.back(), double(size * size) / double(median));
+      if (int(median) > beats(spec.rate_log2))
+        error("lane %d %dx%d median issue interval %llu cycles, over %d", lane, size, size,
+              (unsigned long long)median, beats(spec.rate_log2));
+    }
+  }
 }
 
 bool RdoBench::run(const TestSpec& spec) {
   spec_ = &spec;
   rng_.seed(spec.seed);
   errors_ = 0;
-  pictures_ = spec.pictures;
-  ctus_.clear();
-  order_.clear();
-  first_unaccepted_ = 0;
-  accepted_ = results_ = 0;
-  next_ctu_ = started_ctus_ = 0;
-  reset_done_ = 0;
-  coverage_ = Coverage();
-  both_busy_cycles_ = both_issue_cycles_ = 0;
-  for (int lane = 0; lane < 2; ++lane) {
-    accept_cycles_[lane].clear();
-    latencies_[lane].clear();
-  }
-  clear_state();
-  reset(spec);
-  const uint64_t start = cycle_;
+  test_assertions_ = 0;
+  plan(spec);
 
-  int total_jobs = 0;
-  uint64_t last_progress = cycle_;
-  int last_count = -1;
-  int delay = 0;
-  while (true) {
-    // Next CTU start once the previous CTU's jobs are issued and, unless overlapping, answered
-    const bool jobs_issued = first_unaccepted_ == order_.size();
-    const bool answered = results_ == total_jobs && jobs_issued;
-    if (!ctu_offered_ && int(ctus_.size()) < spec.ctus && jobs_issued && (spec.overlap || answered)) {
-      if (delay > 0) {
-        --delay;
-      } else {
-        ctus_.push_back(plan_ctu(spec, int(ctus_.size())));
-        total_jobs += int(ctus_.back().jobs.size());
-        ctu_offered_ = true;
-        delay = spec.max_gap ? int(rng_() % (spec.max_gap + 1)) : 0;
-      }
-    }
-    if (ctu_offered_) {
-      const CtuPlan& ctu = ctus_.back();
-      dut_->ctu_valid = 1;
-      dut_->ctu_tag = pictures_[ctu.picture].tag;
-      dut_->ctu_x = uint8_t(ctu.index % 30);
-      dut_->ctu_y = uint8_t(ctu.index / 30);
-      dut_->ctu_qp = uint8_t(ctu.qp);
-      dut_->ctu_first = ctu.index == 0;
-      dut_->ctu_last = ctu.index == spec.ctus - 1;
-      dut_->ctu_slot = uint8_t(ctu.slot);
-    } else {
-      dut_->ctu_valid = 0;
-    }
+  // A reset in mid-traffic drops everything, then the whole plan must still pass
+  bool complete = true;
+  if (spec.reset_after_jobs >= 0) complete = phase(spec.reset_after_jobs) || errors_ == 0;
+  if (complete) complete = phase(-1);
+  if (complete) measure();
 
-    // Jobs with random gaps, each lane in its own order, no lane more than the window ahead
-    for (int lane = 0; lane < 2; ++lane) {
-      if (presenting_[lane] < 0 && !queue_[lane].empty()) {
-        if (gap_[lane] > 0) {
-          --gap_[lane];
-        } else if (queue_[lane].front() < first_unaccepted_ + size_t(spec.window)) {
-          presenting_[lane] = long(queue_[lane].front());
-          queue_[lane].pop_front();
-          present(lane, *order_[presenting_[lane]]);
-          gap_[lane] = spec.max_gap ? int(rng_() % (spec.max_gap + 1)) : 0;
-        }
-      }
-      if (presenting_[lane] < 0) *lanes_[lane].job_valid = 0;
-      *lanes_[lane].result_ready = int(rng_() % 100) >= spec.stall_percent;
-    }
-
-    cycle();
-
-    // Reset in mid-traffic drops everything in flight, and the run carries on with fresh CTUs
-    if (spec.reset_after_jobs >= 0 && reset_done_ == 0 && accepted_ >= spec.reset_after_jobs) {
-      reset_done_ = 1;
-      std::printf("INFO %s: reset after %d jobs at cycle %llu\n", spec.name.c_str(), accepted_,
-                  (unsigned long long)cycle_);
-      clear_state();
-      for (Job* job : order_) job->issued = true;
-      first_unaccepted_ = order_.size();
-      total_jobs = results_ = 0;
-      for (CtuPlan& ctu : ctus_) ctu.results = int(ctu.jobs.size());
-      reset(spec);
-      continue;
-    }
-
-    if (int(ctus_.size()) == spec.ctus && !ctu_offered_ && first_unaccepted_ == order_.size() &&
-        results_ == total_jobs)
-      break;
-    const int progress = accepted_ + results_ + started_ctus_;
-    if (progress != last_count) {
-      last_count = progress;
-      last_progress = cycle_;
-    } else if (cycle_ - last_progress > 20000) {
-      error("no progress for 20000 cycles: %d of %d CTUs started, %d jobs issued, %d results", started_ctus_,
-            spec.ctus, accepted_, results_);
-
-      // Reset drops the stuck handshakes legally before the next test
-      clear_state();
-      reset(spec);
-      break;
-    }
-  }
-
-  // Late writes and slot returns
-  drive_idle();
-  for (int i = 0; i < 2000 && !drain_done(); ++i) {
-    for (int lane = 0; lane < 2; ++lane) *lanes_[lane].result_ready = 1;
-    cycle();
-  }
-  for (int lane = 0; lane < 2; ++lane) {
-    for (const PendingWrite& pending : pending_writes_[lane])
-      error("%s: store half %d address %d never written", pending.job_text.c_str(), pending.word.half,
-            pending.word.addr);
-    for (const Expected& expected : inflight_[lane]) error("%s: no result", describe(expected.job).c_str());
-  }
-  // The last CTU may keep its slot when its luma jobs leave a 32x32 quadrant unread, because only the next CTU
-  // start tells rdo that no more jobs will come
-  for (int slot = 0; slot < kNumSlots; ++slot) {
-    const int owner = slot_owner_[slot];
-    if (owner < 0) continue;
-    int quadrants = 0;
-    for (const Job& job : ctus_[owner].jobs)
-      if (job.comp == tpz::kLuma) quadrants |= 1 << ((job.y4 / 8) * 2 + job.x4 / 8);
-    if (owner == int(ctus_.size()) - 1 && quadrants != 15)
-      std::printf("INFO %s: slot %d of the last CTU is still held after %d reads, its luma jobs cover quadrants "
-                  "0x%x\n", spec.name.c_str(), slot, ctus_[owner].reads, quadrants);
-    else
-      error("slot %d of CTU %d never returned", slot, owner);
-  }
-  for (int i = 0; i < 50; ++i) {
-    for (int lane = 0; lane < 2; ++lane) *lanes_[lane].result_ready = 1;
-    cycle();
-  }
-
-  // Measurements
-  const uint64_t cycles = cycle_ - start;
-  int reads = 0;
-  for (const CtuPlan& ctu : ctus_) reads += ctu.reads;
-  std::printf("INFO %s: %d CTUs, %d jobs, %d results, %llu cycles, %d slot reads, both lanes busy %d cycles, "
-              "issued together %d times\n",
-              spec.name.c_str(), int(ctus_.size()), accepted_, results_, (unsigned long long)cycles, reads,
-              both_busy_cycles_, both_issue_cycles_);
-  std::printf("INFO %s: cbf set %d clear %d, largest level %d, %d escape levels, %d dequantizer clips, %d clipped "
-              "samples\n", spec.name.c_str(), coverage_.cbf_set, coverage_.cbf_clear, coverage_.max_level,
-              coverage_.escapes, coverage_.dequant_clips, coverage_.clipped_samples);
-  if (spec.measure) {
-    // Steady state is the median gap between issues of one CTU, so CTU boundaries do not count
-    for (int lane = 0; lane < 2; ++lane) {
-      const auto& accepts = accept_cycles_[lane];
-      std::vector<uint64_t> gaps;
-      for (size_t i = 1; i < accepts.size(); ++i)
-        if (accepts[i].first == accepts[i - 1].first) gaps.push_back(accepts[i].second - accepts[i - 1].second);
-      if (gaps.empty() || latencies_[lane].empty()) continue;
-      std::sort(gaps.begin(), gaps.end());
-      const uint64_t median = gaps[gaps.size() / 2];
-      std::printf("INFO %s: lane %d latency %llu to %llu cycles, issue gap min %llu median %llu cycles (%.4f jobs per "
-                  "cycle)\n",
-                  spec.name.c_str(), lane,
-                  (unsigned long long)*std::min_element(latencies_[lane].begin(), latencies_[lane].end()),
-                  (unsigned long long)*std::max_element(latencies_[lane].begin(), latencies_[lane].end()),
-                  (unsigned long long)gaps.front(), (unsigned long long)median, 1.0 / double(median));
-    }
-  }
-  if (spec.period_check) {
-    for (const CtuPlan& ctu : ctus_) {
-      const uint64_t span = ctu.last_result_cycle - ctu.start_cycle + 1;
-      std::printf("INFO %s: CTU %d took %llu cycles from its start to its last result\n", spec.name.c_str(),
-                  ctu.index, (unsigned long long)span);
-      if (span > uint64_t(kCtuPeriod)) error("CTU %d took %llu cycles, over the %d-cycle period", ctu.index,
-                                            (unsigned long long)span, kCtuPeriod);
-    }
-  }
+  if (test_assertions_ > 1)
+    std::printf("INFO %s: %d bound checker assertion failures in all\n", spec.name.c_str(), test_assertions_);
   if (errors_ > kMaxErrorLines) std::printf("ERROR %s: %d more errors\n", spec.name.c_str(), errors_ - kMaxErrorLines);
   if (errors_ == 0) std::printf("PASS %s\n", spec.name.c_str());
   else std::printf("FAIL %s: %d errors\n", spec.name.c_str(), errors_);
   std::fflush(stdout);
+
+  // Leave the unit idle for the next test
+  if (!complete) {
+    in_reset_ = true;
+    drive_idle();
+  }
   spec_ = nullptr;
   return errors_ == 0;
 }
 
 std::vector<TestSpec> test_list() {
-  const Picture p8{0, false, 0, 22, 0, 0};
-  const Picture p10{1, true, 0, 22, 0, 0};
-  const Picture p8_offsets{2, false, 1, 37, -12, 12};
-  const Picture p10_offsets{3, true, 1, 37, 12, -12};
-  const Picture p8_small{4, false, 0, 0, 5, -7};
-  const Picture p10_small{5, true, 1, 51, -3, 9};
-  const std::vector<int> qps = {0, 22, 37, 51};
+  const Picture p8{0, false, 0, 22, 0, 0, false};
+  const Picture p10{1, true, 0, 22, 0, 0, false};
+  const Picture p8_strong{2, false, 1, 22, 0, 0, true};
+  const Picture p10_strong{3, true, 1, 22, 0, 0, true};
+  const Picture p8_offsets{4, false, 0, 37, -12, 12, false};
+  const Picture p10_offsets{5, true, 1, 37, 12, -12, true};
+  const Picture p8_small{6, false, 1, 0, 5, -7, false};
+  const Picture p10_small{7, true, 0, 51, -3, 9, false};
   using C = Content;
   std::vector<TestSpec> tests;
-
-  auto add = [&](TestSpec spec) { tests.push_back(spec); };
-
   TestSpec spec;
-  spec.name = "dc_8bit_qp_sweep";
+
+  spec = TestSpec();
+  spec.name = "modes_sizes_bd8";
   spec.seed = 11;
-  spec.pictures = {p8};
-  spec.ctu_qps = qps;
-  spec.contents = {C::kRandom, C::kSmooth, C::kRandom, C::kSmooth, C::kFlat, C::kSmooth, C::kRandom, C::kSmooth};
-  spec.ctus = 8;
-  add(spec);
-
-  spec.name = "dc_10bit_qp_sweep";
-  spec.seed = 12;
-  spec.pictures = {p10};
-  add(spec);
-
-  spec = TestSpec();
-  spec.name = "extreme_8bit";
-  spec.seed = 13;
-  spec.pictures = {p8, p8_offsets};
-  spec.ctu_qps = {0, 0, 22, 22, 37, 37, 51, 51};
-  spec.contents = {C::kExtreme};
-  spec.ctus = 8;
-  spec.lanes = LaneMap::kRandom;
-  add(spec);
-
-  spec.name = "extreme_10bit";
-  spec.seed = 14;
-  spec.pictures = {p10, p10_offsets};
-  add(spec);
-
-  spec = TestSpec();
-  spec.name = "chroma_qp_offsets";
-  spec.seed = 15;
-  spec.pictures = {p8_offsets, p10_offsets, p8_small, p10_small};
-  spec.ctu_qps = {0, 51, 22, 37, 51, 0, 37, 22};
-  spec.contents = {C::kRandom, C::kSmooth};
-  spec.ctus = 8;
-  spec.lanes = LaneMap::kSplit;
-  add(spec);
-
-  spec = TestSpec();
-  spec.name = "noise_10bit_qp22";
-  spec.seed = 16;
-  spec.pictures = {p10};
-  spec.ctu_qps = {22};
-  spec.contents = {C::kNoise};
+  spec.pictures = {p8, p8_strong};
+  spec.qps = {0, 22, 37, 51};
+  spec.contents = {C::kRamp, C::kSmooth, C::kRandom, C::kSmooth};
   spec.ctus = 4;
-  spec.lanes = LaneMap::kRandom;
-  add(spec);
+  spec.pattern = Pattern::kAllModes;
+  tests.push_back(spec);
+
+  spec.name = "modes_sizes_bd10";
+  spec.seed = 12;
+  spec.pictures = {p10, p10_strong};
+  tests.push_back(spec);
+
+  spec.name = "chroma_offsets";
+  spec.seed = 13;
+  spec.pictures = {p8_offsets, p10_offsets, p8_small, p10_small};
+  spec.qps = {0, 51, 22, 37, 51, 0};
+  spec.contents = {C::kRandom, C::kSmooth, C::kFlat};
+  spec.ctus = 6;
+  spec.chroma_only = true;
+  tests.push_back(spec);
 
   spec = TestSpec();
-  spec.name = "both_lanes_gaps_backpressure";
-  spec.seed = 17;
+  spec.name = "levels_clip_bd10_qp0";
+  spec.seed = 14;
+  spec.pictures = {p10, p10_strong};
+  spec.qps = {0};
+  spec.contents = {C::kWhite, C::kNoise, C::kExtreme};
+  spec.ctus = 3;
+  spec.zero_refs_percent = 60;
+  spec.pattern = Pattern::kAllModes;
+  tests.push_back(spec);
+
+  spec = TestSpec();
+  spec.name = "both_lanes_random";
+  spec.seed = 15;
   spec.pictures = {p8, p10_offsets, p10, p8_small};
-  spec.ctu_qps = qps;
+  spec.qps = {0, 22, 37, 51};
   spec.contents = {C::kRandom, C::kExtreme, C::kSmooth, C::kNoise};
-  spec.ctus = 8;
-  spec.pattern = Pattern::kRandom;
-  spec.random_jobs = 64;
-  spec.lanes = LaneMap::kRandom;
-  spec.max_gap = 5;
-  spec.stall_percent = 40;
-  add(spec);
-
-  spec.name = "both_lanes_no_gaps_heavy_stall";
-  spec.seed = 18;
-  spec.max_gap = 0;
-  spec.stall_percent = 75;
-  add(spec);
-
-  spec = TestSpec();
-  spec.name = "ctus_in_a_row_slot_changes";
-  spec.seed = 19;
-  spec.pictures = {p10, p10, p8_offsets, p8_offsets, p10_small, p8};
-  spec.contents = {C::kRandom, C::kSmooth, C::kExtreme};
-  spec.ctus = 12;
-  spec.lanes = LaneMap::kRandom;
+  spec.ctus = 6;
+  spec.random_jobs = 80;
   spec.max_gap = 3;
   spec.stall_percent = 20;
-  add(spec);
+  tests.push_back(spec);
+
+  spec.name = "both_lanes_heavy_stall";
+  spec.seed = 16;
+  spec.max_gap = 0;
+  spec.stall_percent = 75;
+  spec.commit_percent = 80;
+  tests.push_back(spec);
 
   spec = TestSpec();
-  spec.name = "edge_ctus_partial";
-  spec.seed = 29;
+  spec.name = "commit_regions";
+  spec.seed = 17;
   spec.pictures = {p8, p10_offsets};
-  spec.ctu_qps = qps;
-  spec.contents = {C::kRandom, C::kSmooth, C::kExtreme};
-  spec.ctus = 10;
-  spec.pattern = Pattern::kEdge;
-  spec.lanes = LaneMap::kRandom;
-  spec.max_gap = 2;
-  spec.stall_percent = 25;
-  add(spec);
-
-  spec = TestSpec();
-  spec.name = "lanes_drift_apart";
-  spec.seed = 20;
-  spec.pictures = {p8, p10};
-  spec.ctu_qps = qps;
-  spec.contents = {C::kRandom, C::kSmooth};
-  spec.ctus = 4;
-  spec.lanes = LaneMap::kRandom;
-  spec.max_gap = 8;
-  spec.stall_percent = 30;
-  spec.window = 1000;
-  add(spec);
-
-  spec = TestSpec();
-  spec.name = "single_lane_0";
-  spec.seed = 21;
-  spec.pictures = {p10_offsets};
-  spec.ctu_qps = qps;
-  spec.contents = {C::kRandom};
-  spec.ctus = 2;
-  spec.lanes = LaneMap::kLane0;
-  spec.stall_percent = 10;
-  add(spec);
-
-  spec.name = "single_lane_1";
-  spec.seed = 22;
-  spec.pictures = {p8_small};
-  spec.lanes = LaneMap::kLane1;
-  add(spec);
-
-  // A picture QP that differs from the CTU's QpY, as after a row QP update
-  spec = TestSpec();
-  spec.name = "job_qp_not_picture_qp";
-  spec.seed = 23;
-  spec.pictures = {p8, p10_offsets};
-  spec.ctu_qps = {30, 45, 8, 51};
-  spec.contents = {C::kRandom};
-  spec.ctus = 4;
-  spec.lanes = LaneMap::kSplit;
-  add(spec);
-
-  spec = TestSpec();
-  spec.name = "ctu_start_overlaps_results";
-  spec.seed = 24;
-  spec.pictures = {p8, p10};
-  spec.ctu_qps = qps;
+  spec.qps = {22, 37};
   spec.contents = {C::kRandom, C::kSmooth};
   spec.ctus = 6;
-  spec.lanes = LaneMap::kRandom;
-  spec.stall_percent = 30;
-  spec.overlap = true;
-  add(spec);
+  spec.pattern = Pattern::kTiles;
+  spec.stall_percent = 15;
+  tests.push_back(spec);
+
+  spec = TestSpec();
+  spec.name = "ctus_back_to_back";
+  spec.seed = 18;
+  spec.pictures = {p10, p8_offsets, p10_small, p8};
+  spec.contents = {C::kRandom, C::kSmooth, C::kExtreme};
+  spec.ctus = 12;
+  spec.random_jobs = 24;
+  spec.max_gap = 2;
+  tests.push_back(spec);
+
+  spec.name = "ctus_no_overlap";
+  spec.seed = 19;
+  spec.ctus = 6;
+  spec.overlap = false;
+  tests.push_back(spec);
+
+  // Chain latency with a background block of another size on the same lane
+  spec = TestSpec();
+  spec.name = "latency_8x8_behind_32x32";
+  spec.seed = 20;
+  spec.pictures = {p10, p8_strong};
+  spec.qps = {22, 37};
+  spec.contents = {C::kRandom, C::kSmooth};
+  spec.ctus = 2;
+  spec.pattern = Pattern::kLatency;
+  spec.chain_log2 = 3;
+  spec.background_log2 = 5;
+  spec.check_latency = true;
+  tests.push_back(spec);
+
+  spec.name = "latency_8x8_behind_4x4";
+  spec.seed = 30;
+  spec.chain_log2 = 3;
+  spec.background_log2 = 2;
+  tests.push_back(spec);
+
+  spec.name = "latency_16x16_behind_8x8";
+  spec.seed = 21;
+  spec.chain_log2 = 4;
+  spec.background_log2 = 3;
+  tests.push_back(spec);
+
+  spec.name = "latency_16x16_behind_32x32";
+  spec.seed = 22;
+  spec.chain_log2 = 4;
+  spec.background_log2 = 5;
+  tests.push_back(spec);
+
+  spec.name = "latency_32x32_behind_16x16";
+  spec.seed = 23;
+  spec.chain_log2 = 5;
+  spec.background_log2 = 4;
+  tests.push_back(spec);
+
+  spec.name = "latency_32x32_behind_8x8";
+  spec.seed = 31;
+  spec.chain_log2 = 5;
+  spec.background_log2 = 3;
+  tests.push_back(spec);
+
+  spec.name = "latency_4x4_behind_16x16";
+  spec.seed = 24;
+  spec.chain_log2 = 2;
+  spec.background_log2 = 4;
+  tests.push_back(spec);
+
+  // Issue rate, 16 samples a cycle
+  spec = TestSpec();
+  spec.name = "rate_4x4";
+  spec.seed = 25;
+  spec.pictures = {p10};
+  spec.contents = {C::kRandom};
+  spec.ctus = 2;
+  spec.pattern = Pattern::kRate;
+  spec.commit_percent = 0;
+  spec.check_rate = true;
+  spec.rate_log2 = 2;
+  tests.push_back(spec);
+
+  spec.name = "rate_8x8";
+  spec.seed = 26;
+  spec.rate_log2 = 3;
+  tests.push_back(spec);
+
+  spec.name = "rate_16x16_chroma";
+  spec.seed = 27;
+  spec.rate_log2 = 4;
+  spec.chroma_only = true;
+  tests.push_back(spec);
+
+  spec.name = "rate_32x32";
+  spec.seed = 28;
+  spec.rate_log2 = 5;
+  spec.chroma_only = false;
+  tests.push_back(spec);
 
   spec = TestSpec();
   spec.name = "reset_mid_traffic";
-  spec.seed = 25;
+  spec.seed = 29;
   spec.pictures = {p10, p8};
-  spec.ctu_qps = {22, 37};
-  spec.contents = {C::kRandom};
+  spec.qps = {22, 37};
   spec.ctus = 3;
-  spec.lanes = LaneMap::kRandom;
-  spec.stall_percent = 50;
-  spec.reset_after_jobs = 20;
-  add(spec);
-
-  spec = TestSpec();
-  spec.name = "throughput_luma";
-  spec.seed = 26;
-  spec.pictures = {p10};
-  spec.contents = {C::kRandom};
-  spec.ctus = 2;
-  spec.pattern = Pattern::kLumaOnly;
-  spec.lanes = LaneMap::kSplit;
-  spec.window = 1000;
-  spec.measure = true;
-  add(spec);
-
-  spec.name = "throughput_chroma";
-  spec.seed = 27;
-  spec.pattern = Pattern::kChromaOnly;
-  add(spec);
-
-  spec = TestSpec();
-  spec.name = "ctu_period";
-  spec.seed = 28;
-  spec.pictures = {p10, p8_offsets};
-  spec.ctu_qps = {22, 0};
-  spec.contents = {C::kNoise, C::kRandom};
-  spec.ctus = 4;
-  spec.lanes = LaneMap::kAlternate;
-  spec.window = 1000;
-  spec.measure = true;
-  spec.period_check = true;
-  add(spec);
+  spec.random_jobs = 40;
+  spec.stall_percent = 40;
+  spec.reset_after_jobs = 30;
+  tests.push_back(spec);
 
   return tests;
 }
@@ -1214,17 +1406,21 @@ int main(int argc, char** argv) {
   // A failed assertion must not end the run, because the remaining tests and the summary still have to print
   context->errorLimit(1 << 30);
   std::string filter;
-  bool verbose = false;
+  bool list = false;
   for (int i = 1; i < argc; ++i) {
     const std::string arg = argv[i];
     if (arg == "--test" && i + 1 < argc) filter = argv[++i];
-    if (arg == "--verbose") verbose = true;
+    if (arg == "--list") list = true;
   }
 
+  const std::vector<TestSpec> tests = test_list();
+  if (list) {
+    for (const TestSpec& spec : tests) std::printf("%s\n", spec.name.c_str());
+    return 0;
+  }
   RdoBench bench(context.get());
-  bench.verbose = verbose;
   int passed = 0, failed = 0;
-  for (const TestSpec& spec : test_list()) {
+  for (const TestSpec& spec : tests) {
     if (!filter.empty() && spec.name != filter) continue;
     if (bench.run(spec)) ++passed;
     else ++failed;

@@ -16,6 +16,7 @@ module tpz_rdo_tb
     input qp_t                       cfg_qp,
     input logic signed [        4:0] cfg_cb_qp_offset,
     input logic signed [        4:0] cfg_cr_qp_offset,
+    input logic                      cfg_strong_smooth,
 
     // Rate table write: field 0 LAMBDA_RDO, 1 LAMBDA_RMD, 2 COST
     input logic                  table_write,
@@ -46,7 +47,7 @@ module tpz_rdo_tb
     // Lane 0 job
     input  logic                        job0_valid,
     output logic                        job0_ready,
-    input  logic  [                7:0] job0_id,
+    input  logic  [         JobIdW-1:0] job0_id,
     input  tag_t                        job0_tag,
     input  logic  [                1:0] job0_comp,
     input  logic  [                3:0] job0_x4,
@@ -54,14 +55,14 @@ module tpz_rdo_tb
     input  logic  [                2:0] job0_log2_size,
     input  mode_t                       job0_mode,
     input  qp_t                         job0_qp,
-    input  logic                        job0_fs_half,
-    input  logic                        job0_write_fs,
+    input  logic                        job0_chain,
+    input  logic                        job0_scratch,
     input  logic  [MaxRefs*SampleW-1:0] job0_refs,
 
     // Lane 1 job
     input  logic                        job1_valid,
     output logic                        job1_ready,
-    input  logic  [                7:0] job1_id,
+    input  logic  [         JobIdW-1:0] job1_id,
     input  tag_t                        job1_tag,
     input  logic  [                1:0] job1_comp,
     input  logic  [                3:0] job1_x4,
@@ -69,14 +70,14 @@ module tpz_rdo_tb
     input  logic  [                2:0] job1_log2_size,
     input  mode_t                       job1_mode,
     input  qp_t                         job1_qp,
-    input  logic                        job1_fs_half,
-    input  logic                        job1_write_fs,
+    input  logic                        job1_chain,
+    input  logic                        job1_scratch,
     input  logic  [MaxRefs*SampleW-1:0] job1_refs,
 
     // Lane 0 result
     output logic                  result0_valid,
     input  logic                  result0_ready,
-    output logic [           7:0] result0_id,
+    output logic [    JobIdW-1:0] result0_id,
     output logic [      SseW-1:0] result0_sse,
     output logic [     RateW-1:0] result0_rate,
     output logic                  result0_cbf,
@@ -86,12 +87,34 @@ module tpz_rdo_tb
     // Lane 1 result
     output logic                  result1_valid,
     input  logic                  result1_ready,
-    output logic [           7:0] result1_id,
+    output logic [    JobIdW-1:0] result1_id,
     output logic [      SseW-1:0] result1_sse,
     output logic [     RateW-1:0] result1_rate,
     output logic                  result1_cbf,
     output logic [32*SampleW-1:0] result1_bottom,
     output logic [32*SampleW-1:0] result1_right,
+
+    // Lane 0 commit
+    input  logic       commit0_valid,
+    output logic       commit0_ready,
+    input  logic       commit0_scratch,
+    input  logic [1:0] commit0_comp,
+    input  logic [3:0] commit0_x4,
+    input  logic [3:0] commit0_y4,
+    input  logic [2:0] commit0_log2_size,
+    input  logic       commit0_fs_half,
+    output logic       commit0_done,
+
+    // Lane 1 commit
+    input  logic       commit1_valid,
+    output logic       commit1_ready,
+    input  logic       commit1_scratch,
+    input  logic [1:0] commit1_comp,
+    input  logic [3:0] commit1_x4,
+    input  logic [3:0] commit1_y4,
+    input  logic [2:0] commit1_log2_size,
+    input  logic       commit1_fs_half,
+    output logic       commit1_done,
 
     // Final store writes
     output logic                 fs0_en,
@@ -114,6 +137,8 @@ module tpz_rdo_tb
   tpz_job_if job1 ();
   tpz_result_if result0 ();
   tpz_result_if result1 ();
+  tpz_commit_if commit0 ();
+  tpz_commit_if commit1 ();
   tpz_fs_wr_if fs_wr0 ();
   tpz_fs_wr_if fs_wr1 ();
 
@@ -131,9 +156,12 @@ module tpz_rdo_tb
     entry.qp = cfg_qp;
     entry.cb_qp_offset = cfg_cb_qp_offset;
     entry.cr_qp_offset = cfg_cr_qp_offset;
+    entry.depth_min = 3'd0;
+    entry.depth_max = 3'd4;
+    entry.strong_smooth = cfg_strong_smooth;
   end
 
-  // Ring and table registers have no reset because the testbench writes them while reset is held.
+  // The testbench writes the ring and the tables while reset is held, so they need no reset.
   for (genvar i = 0; i < RingDepth; i++) begin : g_ring
     always_ff @(posedge clk) begin
       if (cfg_write && cfg_tag == tag_t'(i)) begin
@@ -142,7 +170,6 @@ module tpz_rdo_tb
     end
   end
 
-  // Rate tables
   for (genvar b = 0; b < NumBanks; b++) begin : g_tables
     always_ff @(posedge clk) begin
       if (table_write && table_bank == 1'(b)) begin
@@ -185,8 +212,8 @@ module tpz_rdo_tb
   assign job0.job.log2_size = job0_log2_size;
   assign job0.job.mode = job0_mode;
   assign job0.job.qp = job0_qp;
-  assign job0.job.fs_half = job0_fs_half;
-  assign job0.job.write_fs = job0_write_fs;
+  assign job0.job.chain = job0_chain;
+  assign job0.job.scratch = job0_scratch;
   assign job0.job.refs = job0_refs;
 
   assign job1.valid = job1_valid;
@@ -199,8 +226,8 @@ module tpz_rdo_tb
   assign job1.job.log2_size = job1_log2_size;
   assign job1.job.mode = job1_mode;
   assign job1.job.qp = job1_qp;
-  assign job1.job.fs_half = job1_fs_half;
-  assign job1.job.write_fs = job1_write_fs;
+  assign job1.job.chain = job1_chain;
+  assign job1.job.scratch = job1_scratch;
   assign job1.job.refs = job1_refs;
 
   // Results
@@ -221,6 +248,27 @@ module tpz_rdo_tb
   assign result1_cbf = result1.result.cbf;
   assign result1_bottom = result1.result.bottom;
   assign result1_right = result1.result.right;
+
+  // Commits
+  assign commit0.valid = commit0_valid;
+  assign commit0_ready = commit0.ready;
+  assign commit0.commit.scratch = commit0_scratch;
+  assign commit0.commit.comp = comp_e'(commit0_comp);
+  assign commit0.commit.x4 = commit0_x4;
+  assign commit0.commit.y4 = commit0_y4;
+  assign commit0.commit.log2_size = commit0_log2_size;
+  assign commit0.commit.fs_half = commit0_fs_half;
+  assign commit0_done = commit0.done;
+
+  assign commit1.valid = commit1_valid;
+  assign commit1_ready = commit1.ready;
+  assign commit1.commit.scratch = commit1_scratch;
+  assign commit1.commit.comp = comp_e'(commit1_comp);
+  assign commit1.commit.x4 = commit1_x4;
+  assign commit1.commit.y4 = commit1_y4;
+  assign commit1.commit.log2_size = commit1_log2_size;
+  assign commit1.commit.fs_half = commit1_fs_half;
+  assign commit1_done = commit1.done;
 
   // Final store writes
   assign fs0_en = fs_wr0.en;
@@ -245,6 +293,8 @@ module tpz_rdo_tb
       .job1     (job1.sink),
       .result0  (result0.source),
       .result1  (result1.source),
+      .commit0  (commit0.sink),
+      .commit1  (commit1.sink),
       .fs_wr0   (fs_wr0.lane),
       .fs_wr1   (fs_wr1.lane)
   );

@@ -1,0 +1,692 @@
+// Unit testbench for tpz_rmd, checked against the model's rough search
+#include <algorithm>
+#include <array>
+#include <cmath>
+#include <cstdarg>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vtpz_rmd_tb.h"
+#include "verilated.h"
+
+#include "coding_state.h"
+#include "common.h"
+#include "predict.h"
+#include "tpz_model.h"
+#include "units.h"
+
+namespace {
+
+constexpr int kNumSlots = 5;
+constexpr int kSrcWords = 192;
+constexpr int kWordSamples = 32;
+constexpr int kSampleW = 10;
+constexpr int kPreWords = 6;
+constexpr int kMaxErrorLines = 16;
+constexpr int kMaxAssertions = 200;
+constexpr int kStuckCycles = 200000;
+constexpr int kCtuPeriod = 2900;
+
+void set_field(EData* words, int lsb, int width, uint32_t value) {
+  for (int bit = 0; bit < width; ++bit) {
+    EData& word = words[(lsb + bit) / 32];
+    const EData mask = EData(1) << ((lsb + bit) % 32);
+    word = ((value >> bit) & 1) ? (word | mask) : (word & ~mask);
+  }
+}
+
+enum class Content { kNoise, kSmooth, kTexture, kMixed };
+
+struct PictureSpec {
+  int tag = 0;
+  int width = 128, height = 128;
+  bool bd10 = false;
+  int qp = 22;
+  int bank = 0;
+  bool strong = false;
+  int depth_min = 0, depth_max = 4;
+  std::array<int, 5> cap = {10, 10, 10, 10, 10};
+  std::array<int, 5> count = {2, 3, 3, 3, 2};
+  Content content = Content::kTexture;
+};
+
+struct TestSpec {
+  std::string name;
+  uint64_t seed = 1;
+  std::vector<PictureSpec> pictures;
+  int out_stall_percent = 0;
+  int read_gap_percent = 0;
+  bool report_cycles = false;
+  int reset_after_ctus = -1;
+};
+
+struct Picture {
+  PictureSpec spec;
+  tpz::Plane luma, cb, cr;
+  std::vector<tpz::RoughCtu> expected;
+  int ctus_wide = 0, ctus_high = 0;
+};
+
+struct CtuJob {
+  int picture = 0;
+  int ctu_x = 0, ctu_y = 0;
+  int slot = -1;
+  std::array<EData, kPreWords> pre{};
+  std::vector<uint16_t> slot_image;
+  uint64_t in_cycle = 0, out_cycle = 0;
+  bool out_seen = false;
+};
+
+// Luma content with a direction, so the rankings differ between PUs
+void fill_picture(Picture& picture, std::mt19937_64& rng) {
+  const PictureSpec& spec = picture.spec;
+  const int max_value = spec.bd10 ? 1023 : 255;
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+  picture.luma = tpz::Plane(spec.width, spec.height);
+  picture.cb = tpz::Plane(spec.width / 2, spec.height / 2);
+  picture.cr = tpz::Plane(spec.width / 2, spec.height / 2);
+
+  // Patches of oriented stripes for the texture content
+  struct Patch {
+    double angle, period, phase, amplitude;
+  };
+  std::vector<Patch> patches(64);
+  for (Patch& patch : patches)
+    patch = {unit(rng) * M_PI, 3.0 + 29.0 * unit(rng), unit(rng) * 2 * M_PI, 0.15 + 0.35 * unit(rng)};
+
+  const double scale = max_value;
+
+  // Gentle gradients with a little noise, so that strong smoothing applies to many 32x32 blocks
+  const double slope_x = 0.5 * unit(rng) / std::max(spec.width, 64);
+  const double slope_y = 0.5 * unit(rng) / std::max(spec.height, 64);
+  for (int y = 0; y < spec.height; ++y) {
+    for (int x = 0; x < spec.width; ++x) {
+      double value = 0.5;
+      Content content = spec.content;
+      const int quadrant = ((y / 32) % 2) * 2 + (x / 32) % 2;
+      if (content == Content::kMixed) {
+        // Smooth, horizontal edges, vertical edges and texture by 32x32 quadrant
+        if (quadrant == 0) {
+          value = 0.3 + 0.4 * (x + y) / double(spec.width + spec.height);
+        } else if (quadrant == 1) {
+          value = ((y / 5) % 2) ? 0.8 : 0.2;
+        } else if (quadrant == 2) {
+          value = ((x / 7) % 2) ? 0.75 : 0.25;
+        } else {
+          content = Content::kTexture;
+        }
+      }
+      switch (content) {
+        case Content::kNoise: value = unit(rng); break;
+        case Content::kSmooth:
+          value = 0.25 + slope_x * x + slope_y * y + (unit(rng) - 0.5) * 3.0 / scale;
+          break;
+        case Content::kTexture: {
+          const Patch& patch = patches[((y / 16) % 8) * 8 + (x / 16) % 8];
+          const double along = x * std::cos(patch.angle) + y * std::sin(patch.angle);
+          value = 0.5 + patch.amplitude * std::sin(2 * M_PI * along / patch.period + patch.phase) + 0.03 * unit(rng);
+          break;
+        }
+        case Content::kMixed: break;
+      }
+      picture.luma.at(x, y) = uint16_t(tpz::clip3(0, max_value, int(std::lround(value * scale))));
+    }
+  }
+  for (int y = 0; y < spec.height / 2; ++y) {
+    for (int x = 0; x < spec.width / 2; ++x) {
+      picture.cb.at(x, y) = uint16_t(rng() % (max_value + 1));
+      picture.cr.at(x, y) = uint16_t(rng() % (max_value + 1));
+    }
+  }
+}
+
+class RmdBench {
+ public:
+  explicit RmdBench(VerilatedContext* context) : context_(context), dut_(new Vtpz_rmd_tb(context)) {
+    tables_[0] = tpz::Tables::defaults();
+
+    // Bank 1 has other mode costs and lambdas, so a wrong bank changes the rankings
+    tables_[1] = tables_[0];
+    std::mt19937_64 rng(77);
+    for (int index = tpz::kPrevFlag1; index <= tpz::kRemMode; ++index) tables_[1].cost[index] = uint8_t(rng() % 120);
+    for (int qp = 0; qp < 52; ++qp) tables_[1].lambda_rmd[qp] = uint32_t(rng() % 4096);
+  }
+  ~RmdBench() { dut_->final(); }
+  bool run(const TestSpec& spec);
+
+ private:
+  void error(const char* format, ...) __attribute__((format(printf, 2, 3)));
+  void cycle();
+  void monitor();
+  void after_edge();
+  void reset();
+  void drive();
+  void check_entry(const CtuJob& ctu, int pu_index);
+
+  VerilatedContext* context_;
+  std::unique_ptr<Vtpz_rmd_tb> dut_;
+  int assertion_failures_ = 0;
+  int test_assertions_ = 0;
+  tpz::Tables tables_[2];
+  std::mt19937_64 rng_;
+  uint64_t cycle_ = 0;
+  int errors_ = 0;
+  bool in_reset_ = true;
+  const TestSpec* spec_ = nullptr;
+
+  std::vector<Picture> pictures_;
+  std::vector<CtuJob> ctus_;
+  size_t next_in_ = 0, next_out_ = 0;
+  bool in_offered_ = false;
+  int slot_owner_[kNumSlots] = {-1, -1, -1, -1, -1};
+  int read_ctu_ = -1, read_addr_ = 0;
+
+  // Candidate store reader
+  int reading_ = -1;
+  bool reading_half_ = false;
+  std::vector<int> to_read_;
+  size_t read_next_ = 0;
+  int pending_pu_ = -1;
+  int entries_checked_ = 0;
+  int mismatched_pus_ = 0;
+  int strong_blocks_ = 0;
+  uint64_t progress_cycle_ = 0;
+};
+
+void RmdBench::error(const char* format, ...) {
+  ++errors_;
+  if (errors_ > kMaxErrorLines) return;
+  char text[800];
+  va_list args;
+  va_start(args, format);
+  std::vsnprintf(text, sizeof text, format, args);
+  va_end(args);
+  std::printf("ERROR %s: cycle %llu: %s\n", spec_ ? spec_->name.c_str() : "", (unsigned long long)cycle_, text);
+}
+
+void RmdBench::reset() {
+  in_reset_ = true;
+  dut_->rst_n = 0;
+  dut_->in_valid = 0;
+  dut_->out_ready = 0;
+  dut_->cand_en = 0;
+  dut_->cand_release = 0;
+  dut_->table_write = 0;
+  for (const Picture& picture : pictures_) {
+    const PictureSpec& spec = picture.spec;
+    dut_->cfg_write = 1;
+    dut_->cfg_tag = spec.tag;
+    dut_->cfg_width = spec.width;
+    dut_->cfg_height = spec.height;
+    dut_->cfg_bit_depth_10 = spec.bd10;
+    dut_->cfg_bank = spec.bank;
+    dut_->cfg_qp = spec.qp;
+    dut_->cfg_depth_min = spec.depth_min;
+    dut_->cfg_depth_max = spec.depth_max;
+    dut_->cfg_strong_smooth = spec.strong;
+    uint32_t caps = 0, counts = 0;
+    for (int depth = 0; depth < 5; ++depth) {
+      caps |= uint32_t(spec.cap[depth]) << (4 * depth);
+      counts |= uint32_t(spec.count[depth]) << (2 * depth);
+    }
+    dut_->cfg_rmd_cap = caps;
+    dut_->cfg_rdo_count = counts;
+    cycle();
+  }
+  dut_->cfg_write = 0;
+  for (int bank = 0; bank < 2; ++bank) {
+    for (int field = 0; field < 3; ++field) {
+      const int count = field == 2 ? tpz::kNumCosts : 52;
+      for (int index = 0; index < count; ++index) {
+        dut_->table_write = 1;
+        dut_->table_bank = bank;
+        dut_->table_field = field;
+        dut_->table_index = index;
+        dut_->table_value = field == 0   ? tables_[bank].lambda_rdo[index]
+                            : field == 1 ? tables_[bank].lambda_rmd[index]
+                                         : tables_[bank].cost[index];
+        cycle();
+      }
+    }
+  }
+  dut_->table_write = 0;
+  for (int i = 0; i < 4; ++i) cycle();
+  dut_->rst_n = 1;
+  in_reset_ = false;
+}
+
+void RmdBench::cycle() {
+  dut_->clk = 0;
+  dut_->eval();
+  monitor();
+  dut_->clk = 1;
+  dut_->eval();
+  after_edge();
+  // Bound checker failures print their own messages, and the first of a test counts as one error
+  if (context_->errorCount() != assertion_failures_) {
+    if (test_assertions_ == 0) error("bound checker assertion failed");
+    test_assertions_ += context_->errorCount() - assertion_failures_;
+    assertion_failures_ = context_->errorCount();
+  }
+  ++cycle_;
+}
+
+void RmdBench::after_edge() {
+  EData* data = dut_->src_rdata.m_storage;
+  if (read_ctu_ >= 0) {
+    const CtuJob& ctu = ctus_[read_ctu_];
+    for (int k = 0; k < kWordSamples; ++k)
+      set_field(data, kSampleW * k, kSampleW, ctu.slot_image[read_addr_ * kWordSamples + k]);
+  } else {
+    for (int word = 0; word < kWordSamples * kSampleW / 32; ++word) data[word] = EData(rng_());
+  }
+  read_ctu_ = -1;
+  dut_->eval();
+}
+
+void RmdBench::check_entry(const CtuJob& ctu, int pu_index) {
+  const tpz::RoughPu& pu = pictures_[ctu.picture].expected[ctu.ctu_y * pictures_[ctu.picture].ctus_wide + ctu.ctu_x]
+                               .pus[pu_index];
+  const int count = dut_->cand_count;
+  int modes[3];
+  for (int k = 0; k < 3; ++k) modes[k] = int((dut_->cand_mode >> (6 * k)) & 0x3f);
+  ++entries_checked_;
+  bool same = count == pu.count;
+  for (int k = 0; k < pu.count && same; ++k) same = modes[k] == pu.modes[k];
+  if (same) return;
+
+  ++mismatched_pus_;
+  std::string ranked;
+  for (size_t k = 0; k < pu.ranked.size() && k < 5; ++k) {
+    char item[48];
+    std::snprintf(item, sizeof item, " %d:%llu", pu.ranked[k].mode, (unsigned long long)pu.ranked[k].cost);
+    ranked += item;
+  }
+  error("CTU (%d,%d) of picture %d, PU %d (depth %d, %dx%d at %d,%d): expected count %d modes %d %d %d, seen count %d "
+        "modes %d %d %d; model ranking mode:cost%s",
+        ctu.ctu_x, ctu.ctu_y, ctu.picture, pu_index, pu.depth, pu.size, pu.size, pu.x, pu.y, pu.count,
+        pu.count > 0 ? pu.modes[0] : -1, pu.count > 1 ? pu.modes[1] : -1, pu.count > 2 ? pu.modes[2] : -1, count,
+        modes[0], modes[1], modes[2], ranked.c_str());
+}
+
+void RmdBench::monitor() {
+  if (in_reset_) return;
+
+  // Candidate store data one cycle after the read
+  if (pending_pu_ >= 0) {
+    check_entry(ctus_[reading_], pending_pu_);
+    pending_pu_ = -1;
+  }
+  if (dut_->cand_en) pending_pu_ = int(dut_->cand_pu);
+  if (dut_->cand_release) {
+    reading_ = -1;
+  }
+
+  // CTU in
+  if (dut_->in_valid && dut_->in_ready) {
+    CtuJob& ctu = ctus_[next_in_];
+    ctu.in_cycle = cycle_;
+    slot_owner_[ctu.slot] = int(next_in_);
+    ++next_in_;
+    in_offered_ = false;
+    progress_cycle_ = cycle_;
+  }
+
+  // Source reads only of slots rmd holds
+  if (dut_->src_en) {
+    const int slot = dut_->src_slot;
+    if (slot >= kNumSlots || slot_owner_[slot] < 0) {
+      error("read of slot %d word %d, which rmd does not hold", slot, int(dut_->src_addr));
+    } else if (dut_->src_addr >= kSrcWords) {
+      error("read of slot %d word %d, past the slot", slot, int(dut_->src_addr));
+    } else {
+      read_ctu_ = slot_owner_[slot];
+      read_addr_ = dut_->src_addr;
+    }
+  }
+
+  if (dut_->out_valid && next_out_ < ctus_.size() && !ctus_[next_out_].out_seen) {
+    ctus_[next_out_].out_seen = true;
+    ctus_[next_out_].out_cycle = cycle_;
+  }
+
+  // CTU out, in order, with its descriptor and preprocessing result unchanged
+  if (dut_->out_valid && dut_->out_ready) {
+    if (next_out_ >= ctus_.size()) {
+      error("CTU out with no CTU in flight");
+    } else {
+      CtuJob& ctu = ctus_[next_out_];
+      const PictureSpec& picture = pictures_[ctu.picture].spec;
+      const Picture& owner = pictures_[ctu.picture];
+      const bool first = ctu.ctu_x == 0 && ctu.ctu_y == 0;
+      const bool last = ctu.ctu_x == owner.ctus_wide - 1 && ctu.ctu_y == owner.ctus_high - 1;
+      if (dut_->out_tag != picture.tag || dut_->out_ctu_x != ctu.ctu_x || dut_->out_ctu_y != ctu.ctu_y ||
+          dut_->out_qp != picture.qp || dut_->out_first != first || dut_->out_last != last || dut_->out_slot != ctu.slot)
+        error("CTU out descriptor tag %d (%d,%d) qp %d first %d last %d slot %d, expected tag %d (%d,%d) qp %d slot %d",
+              dut_->out_tag, dut_->out_ctu_x, dut_->out_ctu_y, dut_->out_qp, dut_->out_first, dut_->out_last,
+              dut_->out_slot, picture.tag, ctu.ctu_x, ctu.ctu_y, picture.qp, ctu.slot);
+      for (int word = 0; word < kPreWords; ++word) {
+        if (dut_->out_pre.m_storage[word] != ctu.pre[word]) {
+          error("CTU (%d,%d) preprocessing result changed on its way through", ctu.ctu_x, ctu.ctu_y);
+          break;
+        }
+      }
+      slot_owner_[ctu.slot] = -1;
+
+      // Read every searched PU in a shuffled order
+      reading_ = int(next_out_);
+      reading_half_ = dut_->out_half;
+      to_read_.clear();
+      const tpz::RoughCtu& expected = owner.expected[ctu.ctu_y * owner.ctus_wide + ctu.ctu_x];
+      for (int index = 0; index < tpz::kNumPus; ++index)
+        if (expected.pus[index].searched) to_read_.push_back(index);
+      std::shuffle(to_read_.begin(), to_read_.end(), rng_);
+      read_next_ = 0;
+      ++next_out_;
+      progress_cycle_ = cycle_;
+    }
+  }
+}
+
+void RmdBench::drive() {
+  // CTUs in raster order, each in a slot no CTU in flight holds
+  if (!in_offered_ && next_in_ < ctus_.size()) {
+    int slot = -1;
+    for (int s = 0; s < kNumSlots && slot < 0; ++s)
+      if (slot_owner_[s] < 0) slot = s;
+    if (slot >= 0) {
+      ctus_[next_in_].slot = slot;
+      in_offered_ = true;
+    }
+  }
+  dut_->in_valid = in_offered_;
+  if (in_offered_) {
+    const CtuJob& ctu = ctus_[next_in_];
+    const Picture& picture = pictures_[ctu.picture];
+    dut_->in_tag = picture.spec.tag;
+    dut_->in_ctu_x = ctu.ctu_x;
+    dut_->in_ctu_y = ctu.ctu_y;
+    dut_->in_qp = picture.spec.qp;
+    dut_->in_first = ctu.ctu_x == 0 && ctu.ctu_y == 0;
+    dut_->in_last = ctu.ctu_x == picture.ctus_wide - 1 && ctu.ctu_y == picture.ctus_high - 1;
+    dut_->in_slot = ctu.slot;
+    for (int word = 0; word < kPreWords; ++word) dut_->in_pre.m_storage[word] = ctu.pre[word];
+  }
+
+  // One CTU of the store at a time: reads, then the release pulse
+  dut_->cand_en = 0;
+  dut_->cand_release = 0;
+  dut_->out_ready = reading_ < 0 && int(rng_() % 100) >= spec_->out_stall_percent;
+  if (reading_ >= 0) {
+    dut_->cand_half = reading_half_;
+    if (read_next_ < to_read_.size()) {
+      if (int(rng_() % 100) >= spec_->read_gap_percent) {
+        dut_->cand_en = 1;
+        dut_->cand_pu = to_read_[read_next_++];
+      }
+    } else if (pending_pu_ < 0) {
+      dut_->cand_release = 1;
+    }
+  }
+}
+
+bool RmdBench::run(const TestSpec& spec) {
+  spec_ = &spec;
+  rng_.seed(spec.seed);
+  errors_ = 0;
+  test_assertions_ = 0;
+  entries_checked_ = mismatched_pus_ = strong_blocks_ = 0;
+
+  // Pictures and the model's expected store contents
+  pictures_.clear();
+  ctus_.clear();
+  for (const PictureSpec& picture_spec : spec.pictures) {
+    Picture picture;
+    picture.spec = picture_spec;
+    fill_picture(picture, rng_);
+    tpz::PicConfig cfg{};
+    cfg.width = uint32_t(picture_spec.width);
+    cfg.height = uint32_t(picture_spec.height);
+    cfg.bd10 = picture_spec.bd10;
+    cfg.bank = picture_spec.bank;
+    cfg.qp = picture_spec.qp;
+    cfg.depth_min = picture_spec.depth_min;
+    cfg.depth_max = picture_spec.depth_max;
+    cfg.strong_smooth = picture_spec.strong;
+    cfg.rmd_cap = picture_spec.cap;
+    cfg.rdo_count = picture_spec.count;
+    picture.expected = tpz::rough_search_picture(cfg, tables_[picture_spec.bank], picture.luma);
+
+    // 32x32 prediction blocks whose references the strong filter changes
+    if (picture_spec.strong) {
+      const int bit_depth = picture_spec.bd10 ? 10 : 8;
+      for (const tpz::RoughCtu& ctu : picture.expected) {
+        for (const tpz::RoughPu& pu : ctu.pus) {
+          if (!pu.searched || pu.size < 32) continue;
+          for (int block = 0; block < pu.size * pu.size / 1024; ++block) {
+            const std::vector<int> refs = tpz::gather_references(
+                picture.luma, picture_spec.width, picture_spec.height, tpz::kLuma,
+                64 * ctu.ctu_x + pu.x + 32 * (block & 1), 64 * ctu.ctu_y + pu.y + 32 * (block >> 1), 5, bit_depth);
+            strong_blocks_ += tpz::filter_references(refs, 5, 2, true, true, bit_depth) !=
+                              tpz::filter_references(refs, 5, 2, true, false, bit_depth);
+          }
+        }
+      }
+    }
+    picture.ctus_wide = (picture_spec.width + 63) / 64;
+    picture.ctus_high = (picture_spec.height + 63) / 64;
+    pictures_.push_back(std::move(picture));
+  }
+  for (size_t index = 0; index < pictures_.size(); ++index) {
+    const Picture& picture = pictures_[index];
+    for (int ctu_y = 0; ctu_y < picture.ctus_high; ++ctu_y) {
+      for (int ctu_x = 0; ctu_x < picture.ctus_wide; ++ctu_x) {
+        CtuJob ctu;
+        ctu.picture = int(index);
+        ctu.ctu_x = ctu_x;
+        ctu.ctu_y = ctu_y;
+        for (EData& word : ctu.pre) word = EData(rng_());
+        ctu.pre[kPreWords - 1] &= (EData(1) << (172 - 32 * (kPreWords - 1))) - 1;
+
+        // Padded CTU in the slot layout
+        ctu.slot_image.assign(size_t(kSrcWords) * kWordSamples, 0);
+        for (int y = 0; y < 64; ++y)
+          for (int x = 0; x < 64; ++x)
+            ctu.slot_image[(2 * y + x / 32) * kWordSamples + x % 32] = picture.luma.padded(64 * ctu_x + x, 64 * ctu_y + y);
+        for (int y = 0; y < 32; ++y) {
+          for (int x = 0; x < 32; ++x) {
+            ctu.slot_image[(128 + y) * kWordSamples + x] = picture.cb.padded(32 * ctu_x + x, 32 * ctu_y + y);
+            ctu.slot_image[(160 + y) * kWordSamples + x] = picture.cr.padded(32 * ctu_x + x, 32 * ctu_y + y);
+          }
+        }
+        ctus_.push_back(std::move(ctu));
+      }
+    }
+  }
+
+  auto restart = [&]() {
+    next_in_ = next_out_ = 0;
+    in_offered_ = false;
+    for (int& owner : slot_owner_) owner = -1;
+    read_ctu_ = -1;
+    reading_ = -1;
+    pending_pu_ = -1;
+    for (CtuJob& ctu : ctus_) ctu.out_seen = false;
+    reset();
+    progress_cycle_ = cycle_;
+  };
+  restart();
+  uint64_t start = cycle_;
+  bool reset_done = spec.reset_after_ctus < 0;
+  while (next_out_ < ctus_.size() || reading_ >= 0) {
+    drive();
+    cycle();
+
+    // A reset in the middle of a CTU drops everything, then the whole list runs again
+    if (!reset_done && int(next_in_) > spec.reset_after_ctus &&
+        cycle_ - ctus_[spec.reset_after_ctus].in_cycle > 500) {
+      reset_done = true;
+      std::printf("INFO %s: reset with %zu CTUs in and %zu out, %d entries read\n", spec.name.c_str(), next_in_,
+                  next_out_, entries_checked_);
+      restart();
+      start = cycle_;
+      continue;
+    }
+    if (test_assertions_ > kMaxAssertions) {
+      error("stopped after %d bound checker assertion failures", test_assertions_);
+      break;
+    }
+    if (cycle_ - progress_cycle_ > kStuckCycles) {
+      error("no progress for %d cycles: %zu of %zu CTUs in, %zu out", kStuckCycles, next_in_, ctus_.size(), next_out_);
+      break;
+    }
+  }
+  dut_->in_valid = 0;
+  dut_->out_ready = 0;
+  dut_->cand_en = 0;
+  dut_->cand_release = 0;
+  for (int i = 0; i < 20; ++i) cycle();
+  if (dut_->out_valid) error("CTU out offered with no CTU in");
+
+  // Cycles per CTU: input to output, and the spacing of outputs
+  std::vector<uint64_t> latency, spacing;
+  for (size_t index = 0; index < ctus_.size(); ++index) {
+    const CtuJob& ctu = ctus_[index];
+    if (!ctu.out_seen) continue;
+    latency.push_back(ctu.out_cycle - ctu.in_cycle);
+    if (index > 0 && ctus_[index - 1].out_seen) spacing.push_back(ctu.out_cycle - ctus_[index - 1].out_cycle);
+  }
+  std::printf("INFO %s: %zu CTUs, %d entries read, %d PUs mismatched, %d 32x32 blocks strong-smoothed, %llu cycles\n",
+              spec.name.c_str(), ctus_.size(), entries_checked_, mismatched_pus_, strong_blocks_,
+              (unsigned long long)(cycle_ - start));
+  if (!latency.empty()) {
+    std::sort(latency.begin(), latency.end());
+    std::printf("INFO %s: CTU in to out %llu to %llu cycles\n", spec.name.c_str(),
+                (unsigned long long)latency.front(), (unsigned long long)latency.back());
+  }
+  if (spec.report_cycles && !spacing.empty()) {
+    std::sort(spacing.begin(), spacing.end());
+    const uint64_t median = spacing[spacing.size() / 2];
+    std::printf("INFO %s: cycles per CTU min %llu median %llu max %llu (CTU period %d)\n", spec.name.c_str(),
+                (unsigned long long)spacing.front(), (unsigned long long)median, (unsigned long long)spacing.back(),
+                kCtuPeriod);
+  }
+
+  if (test_assertions_ > 1)
+    std::printf("INFO %s: %d bound checker assertion failures in all\n", spec.name.c_str(), test_assertions_);
+  if (errors_ > kMaxErrorLines) std::printf("ERROR %s: %d more errors\n", spec.name.c_str(), errors_ - kMaxErrorLines);
+  if (errors_ == 0) std::printf("PASS %s\n", spec.name.c_str());
+  else std::printf("FAIL %s: %d errors\n", spec.name.c_str(), errors_);
+  std::fflush(stdout);
+  spec_ = nullptr;
+  return errors_ == 0;
+}
+
+PictureSpec picture(int tag, int width, int height, bool bd10, int qp, int depth_min, int depth_max, bool strong,
+                    Content content) {
+  PictureSpec spec;
+  spec.tag = tag;
+  spec.width = width;
+  spec.height = height;
+  spec.bd10 = bd10;
+  spec.qp = qp;
+  spec.depth_min = depth_min;
+  spec.depth_max = depth_max;
+  spec.strong = strong;
+  spec.content = content;
+  return spec;
+}
+
+std::vector<TestSpec> test_list() {
+  using C = Content;
+  std::vector<TestSpec> tests;
+
+  // The returned pointer stays valid because the list never grows past this
+  tests.reserve(32);
+  auto add = [&](const std::string& name, uint64_t seed, std::vector<PictureSpec> pictures) {
+    TestSpec spec;
+    spec.name = name;
+    spec.seed = seed;
+    spec.pictures = std::move(pictures);
+    tests.push_back(spec);
+    return &tests.back();
+  };
+
+  // Rankings exposed by three kept candidates where the depth allows
+  add("depth_0_1_bd8", 1, {picture(0, 128, 128, false, 22, 0, 1, false, C::kTexture)});
+  add("depth_1_2_bd10_strong", 2, {picture(1, 128, 128, true, 37, 1, 2, true, C::kSmooth)});
+  add("depth_2_3_bd8_strong", 3, {picture(2, 128, 128, false, 27, 2, 3, true, C::kTexture)});
+  add("depth_3_4_bd10", 4, {picture(3, 128, 128, true, 22, 3, 4, false, C::kTexture)});
+  add("depth_0_4_bd8", 5, {picture(4, 128, 128, false, 32, 0, 4, false, C::kTexture)});
+  add("depth_0_4_bd10_strong", 6, {picture(5, 128, 128, true, 22, 0, 4, true, C::kSmooth)});
+  add("edge_200x120_bd10", 7, {picture(6, 200, 120, true, 30, 0, 4, true, C::kTexture)});
+  add("edge_200x120_bd8", 8, {picture(7, 200, 120, false, 45, 1, 3, false, C::kNoise)});
+  add("mixed_quadrants", 9, {picture(8, 128, 128, false, 22, 0, 4, false, C::kMixed)});
+
+  // Short lists, a parent with one candidate and one kept candidate
+  PictureSpec short_lists = picture(9, 128, 64, true, 12, 0, 4, true, C::kMixed);
+  short_lists.cap = {1, 3, 2, 5, 7};
+  short_lists.count = {1, 3, 2, 1, 2};
+  short_lists.bank = 1;
+  add("short_lists_bank1", 10, {short_lists});
+
+  // Configuration changes between pictures
+  PictureSpec third = picture(2, 128, 64, false, 51, 0, 4, true, C::kTexture);
+  third.count = {1, 1, 1, 1, 1};
+  add("pictures_back_to_back", 11,
+      {picture(0, 64, 64, false, 0, 0, 1, false, C::kNoise), picture(1, 200, 120, true, 40, 2, 3, false, C::kMixed),
+       third});
+
+  TestSpec* stalls = add("reader_stalls", 12, {picture(3, 192, 128, false, 22, 0, 4, false, C::kTexture)});
+  stalls->out_stall_percent = 60;
+  stalls->read_gap_percent = 40;
+
+  TestSpec* reset = add("reset_mid_picture", 14, {picture(5, 200, 120, false, 22, 0, 4, false, C::kTexture)});
+  reset->reset_after_ctus = 2;
+  reset->out_stall_percent = 20;
+
+  PictureSpec full = picture(4, 256, 128, true, 22, 0, 4, true, C::kMixed);
+  full.cap = {10, 10, 10, 10, 10};
+  full.count = {2, 3, 3, 3, 2};
+  TestSpec* cycles = add("cycles_full_caps", 13, {full});
+  cycles->report_cycles = true;
+  return tests;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+
+  // A failed assertion must not end the run, because the remaining tests and the summary still have to print
+  context->errorLimit(1 << 30);
+  std::string filter;
+  bool list = false;
+  for (int i = 1; i < argc; ++i) {
+    const std::string arg = argv[i];
+    if (arg == "--test" && i + 1 < argc) filter = argv[++i];
+    if (arg == "--list") list = true;
+  }
+  const std::vector<TestSpec> tests = test_list();
+  if (list) {
+    for (const TestSpec& spec : tests) std::printf("%s\n", spec.name.c_str());
+    return 0;
+  }
+  RmdBench bench(context.get());
+  int passed = 0, failed = 0;
+  for (const TestSpec& spec : tests) {
+    if (!filter.empty() && spec.name != filter) continue;
+    if (bench.run(spec)) ++passed;
+    else ++failed;
+  }
+  if (passed + failed == 0) ++failed;
+  std::printf("%d passed, %d failed\n", passed, failed);
+  return failed ? 1 : 0;
+}

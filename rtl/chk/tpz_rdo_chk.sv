@@ -1,11 +1,8 @@
 // Protocol and invariant checks for tpz_rdo
 module tpz_rdo_chk
   import tpz_pkg::*;
-  import tpz_rdo_pkg::LaneLatency8x8;
-  import tpz_rdo_pkg::LaneLatency16x16;
-#(
-    parameter int unsigned CtxDepth = 32
-) (
+  import tpz_rdo_pkg::*;
+(
     input logic                     clk,
     input logic                     rst_n,
     input logic                     ctu_valid,
@@ -22,25 +19,45 @@ module tpz_rdo_chk
     input logic      [NumLanes-1:0] result_valid,
     input logic      [NumLanes-1:0] result_ready,
     input result_t   [NumLanes-1:0] result,
-    input logic      [NumLanes-1:0] fs_en
+    input logic      [NumLanes-1:0] commit_valid,
+    input logic      [NumLanes-1:0] commit_ready,
+    input commit_t   [NumLanes-1:0] commit,
+    input logic      [NumLanes-1:0] commit_done,
+    input logic      [NumLanes-1:0] fs_en,
+    input logic      [NumLanes-1:0] fs_half,
+    input logic      [NumLanes-1:0] first_beat,
+    input logic      [NumLanes-1:0] block_done
 );
 
   localparam int unsigned CountW = $clog2(CtxDepth + 1);
   localparam int unsigned PtrW = $clog2(CtxDepth);
+  localparam int unsigned NumIds = 1 << JobIdW;
+  localparam int unsigned CommitDepth = 4;
 
   logic ctu_take;
   logic [NumLanes-1:0] job_take;
   logic [NumLanes-1:0] result_take;
+  logic [NumLanes-1:0] commit_take;
   logic [31:0] now;
 
   assign ctu_take = ctu_valid && ctu_ready;
   assign job_take = job_valid & job_ready;
   assign result_take = result_valid & result_ready;
+  assign commit_take = commit_valid & commit_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) now <= '0;
     else now <= now + 32'd1;
   end
+
+  function automatic int lane_latency(input logic [2:0] log2_size);
+    case (log2_size)
+      3'd2: return LaneLatency4x4;
+      3'd3: return LaneLatency8x8;
+      3'd4: return LaneLatency16x16;
+      default: return LaneLatency32x32;
+    endcase
+  endfunction
 
   // verilog_format: off
   // CTU start and slot handshakes
@@ -49,48 +66,58 @@ module tpz_rdo_chk
   a_ctu_hold: assert property (@(posedge clk) disable iff (!rst_n)
       ctu_valid && !ctu_ready |=> ctu_valid && $stable(ctu_desc));
   a_outputs_known: assert property (@(posedge clk) disable iff (!rst_n)
-      !$isunknown({release_valid, src_en, fs_en, job_ready}));
+      !$isunknown({release_valid, src_en, fs_en, job_ready, commit_ready, commit_done}));
   // verilog_format: on
 
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane
-    logic [7:0] issued_id[CtxDepth];
-    logic [31:0] issued_at[CtxDepth];
-    logic issued_wide[CtxDepth];
-    logic [PtrW-1:0] push_ptr;
-    logic [PtrW-1:0] pop_ptr;
+    logic [NumIds-1:0] outstanding;
     logic [CountW-1:0] in_flight;
-    logic [15:0] word_credit;
-    logic [15:0] job_words;
+    logic [2:0] size_fifo[CtxDepth];
+    logic [31:0] first_at[CtxDepth];
+    logic [PtrW-1:0] accept_ptr;
+    logic [PtrW-1:0] first_ptr;
+    logic [PtrW-1:0] done_ptr;
+    commit_t commit_fifo[CommitDepth];
+    logic [$clog2(CommitDepth)-1:0] commit_head;
+    logic [$clog2(CommitDepth)-1:0] commit_tail;
+    logic [$clog2(CommitDepth+1)-1:0] commits_open;
 
-    // Jobs in flight
+    // Jobs in flight by ID, and in issue order through the lane's pipeline
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        push_ptr  <= '0;
-        pop_ptr   <= '0;
+        outstanding <= '0;
         in_flight <= '0;
+        accept_ptr <= '0;
+        first_ptr <= '0;
+        done_ptr <= '0;
       end else begin
-        if (job_take[lane]) push_ptr <= push_ptr + PtrW'(1);
-        if (result_take[lane]) pop_ptr <= pop_ptr + PtrW'(1);
+        if (job_take[lane]) outstanding[job[lane].id] <= 1'b1;
+        if (result_take[lane]) outstanding[result[lane].id] <= 1'b0;
         in_flight <= in_flight + CountW'(job_take[lane]) - CountW'(result_take[lane]);
+        if (job_take[lane]) accept_ptr <= accept_ptr + PtrW'(1);
+        if (first_beat[lane]) first_ptr <= first_ptr + PtrW'(1);
+        if (block_done[lane]) done_ptr <= done_ptr + PtrW'(1);
       end
-      if (job_take[lane]) begin
-        issued_id[push_ptr]   <= job[lane].id;
-        issued_at[push_ptr]   <= now;
-        issued_wide[push_ptr] <= job[lane].log2_size == 3'd4;
-      end
+      if (job_take[lane]) size_fifo[accept_ptr] <= job[lane].log2_size;
+      if (first_beat[lane]) first_at[first_ptr] <= now;
     end
 
-    // Final store words owed by jobs with write_fs
-    assign job_words = (job_take[lane] && job[lane].write_fs)
-        ? 16'(1) << (2 * job[lane].log2_size - 4) : 16'd0;
-
+    // Commits open on this lane, oldest first
     always_ff @(posedge clk) begin
-      if (!rst_n) word_credit <= '0;
-      else word_credit <= word_credit + job_words - 16'(fs_en[lane]);
+      if (!rst_n) begin
+        commit_head  <= '0;
+        commit_tail  <= '0;
+        commits_open <= '0;
+      end else begin
+        if (commit_take[lane]) commit_tail <= commit_tail + 1'b1;
+        if (commit_done[lane]) commit_head <= commit_head + 1'b1;
+        commits_open <= commits_open + commit_take[lane] - commit_done[lane];
+      end
+      if (commit_take[lane]) commit_fifo[commit_tail] <= commit[lane];
     end
 
     // verilog_format: off
-    // Job and result handshakes
+    // Job, result and commit handshakes
     a_job_known: assert property (@(posedge clk) disable iff (!rst_n)
         !$isunknown(job_valid[lane]));
     a_job_hold: assert property (@(posedge clk) disable iff (!rst_n)
@@ -99,30 +126,42 @@ module tpz_rdo_chk
         !$isunknown(result_valid[lane]));
     a_result_hold: assert property (@(posedge clk) disable iff (!rst_n)
         result_valid[lane] && !result_ready[lane] |=> result_valid[lane] && $stable(result[lane]));
+    a_commit_known: assert property (@(posedge clk) disable iff (!rst_n)
+        !$isunknown(commit_valid[lane]));
+    a_commit_hold: assert property (@(posedge clk) disable iff (!rst_n)
+        commit_valid[lane] && !commit_ready[lane]
+        |=> commit_valid[lane] && $stable(commit[lane]));
 
-    // Jobs the lanes can run in this build
+    // Jobs the lanes can run
     a_job_size: assert property (@(posedge clk) disable iff (!rst_n)
-        job_take[lane] |-> job[lane].log2_size inside {3'd3, 3'd4});
-    a_job_chroma_size: assert property (@(posedge clk) disable iff (!rst_n)
-        job_take[lane] && job[lane].comp != CompY |-> job[lane].log2_size == 3'd3);
+        job_take[lane] |-> job[lane].log2_size inside {[3'd2 : 3'd5]});
     a_job_mode: assert property (@(posedge clk) disable iff (!rst_n)
-        job_take[lane] |-> job[lane].mode == ModeDc);
+        job_take[lane] |-> job[lane].mode < 6'(NumModes));
+    a_job_chroma_size: assert property (@(posedge clk) disable iff (!rst_n)
+        job_take[lane] && job[lane].comp != CompY |-> job[lane].log2_size != 3'd5
+            || (job[lane].x4 == '0 && job[lane].y4 == '0));
 
-    // Results in issue order, no earlier than the lane latency, never more in
-    // flight than the lane has result slots
+    // Every accepted job gives exactly one result with its ID
+    a_id_free: assert property (@(posedge clk) disable iff (!rst_n)
+        job_take[lane] |-> !outstanding[job[lane].id]);
+    a_id_paired: assert property (@(posedge clk) disable iff (!rst_n)
+        result_valid[lane] |-> outstanding[result[lane].id]);
     a_no_overflow: assert property (@(posedge clk) disable iff (!rst_n)
         in_flight <= CountW'(CtxDepth));
-    a_no_underflow: assert property (@(posedge clk) disable iff (!rst_n)
-        result_valid[lane] |-> in_flight != '0);
-    a_in_order: assert property (@(posedge clk) disable iff (!rst_n)
-        result_take[lane] |-> result[lane].id == issued_id[pop_ptr]);
-    a_latency: assert property (@(posedge clk) disable iff (!rst_n)
-        result_take[lane] |-> now - issued_at[pop_ptr]
-            >= (issued_wide[pop_ptr] ? LaneLatency16x16 : LaneLatency8x8));
 
-    // No final store write without write_fs
-    a_fs_with_write_fs: assert property (@(posedge clk) disable iff (!rst_n)
-        fs_en[lane] |-> word_credit != '0);
+    // First prediction beat to result within the lane latency of the size
+    a_latency: assert property (@(posedge clk) disable iff (!rst_n)
+        block_done[lane]
+        |-> now + 32'(ResultLatency) - first_at[done_ptr]
+            <= 32'(lane_latency(size_fifo[done_ptr])));
+
+    // Commits finish in order, each with its last final store write
+    a_done_open: assert property (@(posedge clk) disable iff (!rst_n)
+        commit_done[lane] |-> commits_open != '0 && fs_en[lane]);
+    a_fs_in_commit: assert property (@(posedge clk) disable iff (!rst_n)
+        fs_en[lane] |-> commits_open != '0 && fs_half[lane] == commit_fifo[commit_head].fs_half);
+    a_commits_bounded: assert property (@(posedge clk) disable iff (!rst_n)
+        commits_open <= ($clog2(CommitDepth+1))'(CommitDepth - 1));
     // verilog_format: on
   end
 
@@ -137,7 +176,8 @@ module tpz_rdo_chk
   cover property (@(posedge clk) disable iff (!rst_n)
       g_lane[0].in_flight != '0 && g_lane[1].in_flight != '0);
 
-  // Source slot: reads name only the slot of the open CTU, and it goes back once
+  // Source slot: reads name only the slot being filled, it goes back once, and no
+  // job is taken while a fill runs
   logic  held;
   slot_t held_slot;
 
@@ -155,39 +195,8 @@ module tpz_rdo_chk
       src_en |-> held && src_slot == held_slot);
   a_read_range: assert property (@(posedge clk) disable iff (!rst_n)
       src_en |-> src_addr < SrcAddrW'(SrcWords));
+  a_no_job_in_fill: assert property (@(posedge clk) disable iff (!rst_n)
+      |job_take |-> !held || release_valid);
   // verilog_format: on
-
-  // Cache hit before use: every row of the job's quadrant, or every chroma row,
-  // was read since the CTU start, and the quadrant that replaces it was not
-  logic [3:0][5:0] luma_rows;
-  logic [6:0] chroma_rows;
-  logic [1:0] read_quadrant;
-
-  assign read_quadrant = {src_addr[6], src_addr[0]};
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || ctu_take) begin
-      luma_rows   <= '0;
-      chroma_rows <= '0;
-    end else if (src_en) begin
-      if (src_addr[7]) chroma_rows <= chroma_rows + 7'd1;
-      else luma_rows[read_quadrant] <= luma_rows[read_quadrant] + 6'd1;
-    end
-  end
-
-  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_hit
-    logic [1:0] quadrant;
-
-    assign quadrant = {job[lane].y4[3], job[lane].x4[3]};
-
-    // verilog_format: off
-    a_luma_hit: assert property (@(posedge clk) disable iff (!rst_n)
-        job_take[lane] && job[lane].comp == CompY
-        |-> luma_rows[quadrant] == 6'd32
-            && (quadrant[1] || luma_rows[{1'b1, quadrant[0]}] == '0));
-    a_chroma_hit: assert property (@(posedge clk) disable iff (!rst_n)
-        job_take[lane] && job[lane].comp != CompY |-> chroma_rows == 7'd64);
-    // verilog_format: on
-  end
 
 endmodule

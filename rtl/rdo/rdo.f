@@ -1,5 +1,4 @@
 rtl/rdo/tpz_rdo_pkg.sv
-rtl/rdo/tpz_rdo_delay.sv
 rtl/rdo/tpz_rdo_transpose.sv
 rtl/rdo/tpz_rdo_fwd.sv
 rtl/rdo/tpz_rdo_inv.sv
@@ -7,7 +6,7 @@ rtl/rdo/tpz_rdo_quant.sv
 rtl/rdo/tpz_rdo_dequant.sv
 rtl/rdo/tpz_rdo_rate.sv
 rtl/rdo/tpz_rdo_recon.sv
-rtl/rdo/tpz_rdo_fs_write.sv
+rtl/rdo/tpz_rdo_scratch.sv
 rtl/rdo/tpz_rdo_pred.sv
 rtl/rdo/tpz_rdo_cache.sv
 rtl/rdo/tpz_rdo_lane.sv

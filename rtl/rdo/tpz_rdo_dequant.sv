@@ -44,34 +44,20 @@ module tpz_rdo_dequant
     end
   end
 
-  // Rounding offset for a net right shift
+  // Rounding offset for a net right shift, then shift and clip
   wide_t rounding;
-  wide_t [BeatElems-1:0] rounded_q;
-  logic left_d_q;
-  logic [3:0] amount_d_q;
 
   assign rounding = left_q ? '0 : wide_t'(1) <<< (amount_q - 4'd1);
 
   always_ff @(posedge clk) begin
-    left_d_q   <= left_q;
-    amount_d_q <= amount_q;
-    for (int e = 0; e < BeatElems; e++) rounded_q[e] <= wide_t'(prod_q[e]) + rounding;
-  end
-
-  // Shift and clip
-  wide_t [BeatElems-1:0] scaled;
-
-  always_comb begin
     for (int e = 0; e < BeatElems; e++) begin
-      scaled[e] = left_d_q ? rounded_q[e] <<< amount_d_q : rounded_q[e] >>> amount_d_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int e = 0; e < BeatElems; e++) begin
-      if (scaled[e] > wide_t'(32767)) coef_q[e] <= 16'sh7fff;
-      else if (scaled[e] < -wide_t'(32768)) coef_q[e] <= 16'sh8000;
-      else coef_q[e] <= coef_t'(scaled[e]);
+      wide_t rounded;
+      wide_t scaled;
+      rounded = wide_t'(prod_q[e]) + rounding;
+      scaled  = left_q ? rounded <<< amount_q : rounded >>> amount_q;
+      if (scaled > wide_t'(32767)) coef_q[e] <= 16'sh7fff;
+      else if (scaled < -wide_t'(32768)) coef_q[e] <= 16'sh8000;
+      else coef_q[e] <= coef_t'(scaled);
     end
   end
 

@@ -1,7 +1,8 @@
-// One pass of the forward DCT on a beat: one 16-point line or two 8-point lines.
-// Both butterfly levels are taken first, then every output is a sum of constant
-// products, so the 16-point even half reuses the 8-point unit. The rounding shift
-// follows the pass and comes from the beat tag.
+// One pass of the forward transform on a beat of four 4-point lines (DCT or DST),
+// two 8-point lines, one 16-point line or half of a 32-point line. The 8- and
+// 16-point lines use two butterfly levels and constant products. For a 32-point
+// line we hold the first beat, fold the pair into even and odd halves for the
+// 16-point unit and the odd products, and hand out the even coefficients first.
 module tpz_rdo_fwd
   import tpz_pkg::*;
   import tpz_rdo_pkg::*;
@@ -16,53 +17,82 @@ module tpz_rdo_fwd
     output coef_t [BeatElems-1:0] data_out
 );
 
-  localparam int unsigned StageW = 18;
-  localparam int unsigned ProdW = 26;
-  localparam int unsigned SumW = 30;
+  localparam int unsigned TagStages = FwdLatency + WidePassExtra;
+  localparam int unsigned LineW = 17;
+  localparam int unsigned StageW = 20;
+  localparam int unsigned ProdW = 28;
+  localparam int unsigned SumW = 32;
 
+  typedef logic signed [LineW-1:0] line_t;
   typedef logic signed [StageW-1:0] stage_t;
   typedef logic signed [ProdW-1:0] prod_t;
   typedef logic signed [SumW-1:0] sum_t;
 
-  beat_t beat_q[FwdLatency];
-
-  stage_t [BeatElems-1:0] level1_q;
-  stage_t [BeatElems-1:0] level2_q;
-  prod_t [1:0][7:0][3:0] prod8_q;
-  prod_t [7:0][7:0] prod16_q;
-  sum_t [1:0][7:0] sum8_q;
-  sum_t [7:0][1:0] sum16_q;
-  coef_t [BeatElems-1:0] out_q;
+  beat_t tag_q[TagStages];
 
   // Tag pipeline
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int stage = 0; stage < FwdLatency; stage++) beat_q[stage] <= '0;
+      for (int stage = 0; stage < TagStages; stage++) tag_q[stage] <= '0;
     end else begin
-      beat_q[0] <= beat_in;
-      for (int stage = 1; stage < FwdLatency; stage++) beat_q[stage] <= beat_q[stage-1];
+      tag_q[0] <= beat_in;
+      for (int stage = 1; stage < TagStages; stage++) tag_q[stage] <= tag_q[stage-1];
     end
   end
 
-  // First butterfly, 16-point lines only
+  // Input: 32-point pairs folded into even and odd halves
+  coef_t [BeatElems-1:0] held_q;
+  line_t [BeatElems-1:0] folded;
+  line_t [BeatElems-1:0] odd_folded;
+  logic wide;
+
+  assign wide = beat_in.log2_size == 3'd5;
+
   always_ff @(posedge clk) begin
-    for (int k = 0; k < 8; k++) begin
-      if (beat_in.log2_size == 3'd4) begin
-        level1_q[k]   <= stage_t'(data_in[k]) + stage_t'(data_in[15-k]);
-        level1_q[8+k] <= stage_t'(data_in[k]) - stage_t'(data_in[15-k]);
+    if (wide && !beat_in.index[0]) held_q <= data_in;
+  end
+
+  always_comb begin
+    for (int k = 0; k < BeatElems; k++) begin
+      if (wide) begin
+        folded[k] = line_t'(held_q[k]) + line_t'(data_in[15-k]);
+        odd_folded[k] = line_t'(held_q[k]) - line_t'(data_in[15-k]);
       end else begin
-        level1_q[k]   <= stage_t'(data_in[k]);
-        level1_q[8+k] <= stage_t'(data_in[8+k]);
+        folded[k] = line_t'(data_in[k]);
+        odd_folded[k] = '0;
       end
     end
   end
 
+  // First butterfly, 16-point lines only
+  stage_t [BeatElems-1:0] level1_q;
+  line_t  [BeatElems-1:0] line_d_q;
+  line_t  [BeatElems-1:0] odd_line_d_q;
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < 8; k++) begin
+      if (beat_in.log2_size >= 3'd4) begin
+        level1_q[k]   <= stage_t'(folded[k]) + stage_t'(folded[15-k]);
+        level1_q[8+k] <= stage_t'(folded[k]) - stage_t'(folded[15-k]);
+      end else begin
+        level1_q[k]   <= stage_t'(folded[k]);
+        level1_q[8+k] <= stage_t'(folded[8+k]);
+      end
+    end
+    line_d_q <= folded;
+    odd_line_d_q <= odd_folded;
+  end
+
   // Second butterfly on each 8-point half; the 16-point odd half passes
+  stage_t [BeatElems-1:0] level2_q;
+  line_t  [BeatElems-1:0] line_dd_q;
+  line_t  [BeatElems-1:0] odd_line_dd_q;
+
   always_ff @(posedge clk) begin
     for (int k = 0; k < 4; k++) begin
       level2_q[k]   <= level1_q[k] + level1_q[7-k];
       level2_q[4+k] <= level1_q[k] - level1_q[7-k];
-      if (beat_q[0].log2_size == 3'd4) begin
+      if (tag_q[0].log2_size >= 3'd4) begin
         level2_q[8+k]  <= level1_q[8+k];
         level2_q[12+k] <= level1_q[12+k];
       end else begin
@@ -70,17 +100,23 @@ module tpz_rdo_fwd
         level2_q[12+k] <= level1_q[8+k] - level1_q[15-k];
       end
     end
+    line_dd_q <= line_d_q;
+    odd_line_dd_q <= odd_line_d_q;
   end
 
-  // Constant products
+  // Constant products, summed in the same cycle
+  prod_t [1:0][7:0][3:0] prod8;
+  prod_t [7:0][7:0] prod16;
+  prod_t [3:0][3:0][3:0] prod4;
+  prod_t [15:0][15:0] prod32;
   for (genvar half = 0; half < 2; half++) begin : g_prod8
     for (genvar k = 0; k < 4; k++) begin : g_out
       for (genvar j = 0; j < 4; j++) begin : g_term
         localparam int EvenCoef = dct_coef(2, k, j);
         localparam int OddCoef = dct_coef(3, 2 * k + 1, j);
-        always_ff @(posedge clk) begin
-          prod8_q[half][2*k][j]   <= prod_t'(level2_q[8*half+j]) * prod_t'(EvenCoef);
-          prod8_q[half][2*k+1][j] <= prod_t'(level2_q[8*half+4+j]) * prod_t'(OddCoef);
+        always_comb begin
+          prod8[half][2*k][j]   = prod_t'(level2_q[8*half+j]) * prod_t'(EvenCoef);
+          prod8[half][2*k+1][j] = prod_t'(level2_q[8*half+4+j]) * prod_t'(OddCoef);
         end
       end
     end
@@ -89,24 +125,63 @@ module tpz_rdo_fwd
   for (genvar k = 0; k < 8; k++) begin : g_prod16
     for (genvar j = 0; j < 8; j++) begin : g_term
       localparam int OddCoef = dct_coef(4, 2 * k + 1, j);
-      always_ff @(posedge clk) begin
-        prod16_q[k][j] <= prod_t'(level2_q[8+j]) * prod_t'(OddCoef);
+      always_comb begin
+        prod16[k][j] = prod_t'(level2_q[8+j]) * prod_t'(OddCoef);
+      end
+    end
+  end
+
+  for (genvar line = 0; line < 4; line++) begin : g_prod4
+    for (genvar u = 0; u < 4; u++) begin : g_out
+      for (genvar k = 0; k < 4; k++) begin : g_term
+        localparam int DctCoef = dct_coef(2, u, k);
+        localparam int DstCoef = dst_coef(u, k);
+        always_comb begin
+          prod4[line][u][k] = prod_t'(line_dd_q[4*line+k])
+              * prod_t'(tag_q[1].dst ? DstCoef : DctCoef);
+        end
+      end
+    end
+  end
+
+  for (genvar m = 0; m < 16; m++) begin : g_prod32
+    for (genvar k = 0; k < 16; k++) begin : g_term
+      localparam int OddCoef = dct_coef(5, 2 * m + 1, k);
+      always_comb begin
+        prod32[m][k] = prod_t'(odd_line_dd_q[k]) * prod_t'(OddCoef);
       end
     end
   end
 
   // Partial sums
+  sum_t [ 1:0][7:0] sum8_q;
+  sum_t [ 7:0][1:0] sum16_q;
+  sum_t [ 3:0][3:0] sum4_q;
+  sum_t [15:0][3:0] sum32_q;
+
   always_ff @(posedge clk) begin
     for (int half = 0; half < 2; half++) begin
       for (int m = 0; m < 8; m++) begin
-        sum8_q[half][m] <= sum_t'(prod8_q[half][m][0]) + sum_t'(prod8_q[half][m][1])
-            + sum_t'(prod8_q[half][m][2]) + sum_t'(prod8_q[half][m][3]);
+        sum8_q[half][m] <= sum_t'(prod8[half][m][0]) + sum_t'(prod8[half][m][1])
+            + sum_t'(prod8[half][m][2]) + sum_t'(prod8[half][m][3]);
       end
     end
     for (int k = 0; k < 8; k++) begin
       for (int part = 0; part < 2; part++) begin
-        sum16_q[k][part] <= sum_t'(prod16_q[k][4*part]) + sum_t'(prod16_q[k][4*part+1])
-            + sum_t'(prod16_q[k][4*part+2]) + sum_t'(prod16_q[k][4*part+3]);
+        sum16_q[k][part] <= sum_t'(prod16[k][4*part]) + sum_t'(prod16[k][4*part+1])
+            + sum_t'(prod16[k][4*part+2]) + sum_t'(prod16[k][4*part+3]);
+      end
+    end
+    for (int line = 0; line < 4; line++) begin
+      for (int u = 0; u < 4; u++) begin
+        sum4_q[line][u] <= sum_t'(prod4[line][u][0]) + sum_t'(prod4[line][u][1])
+            + sum_t'(prod4[line][u][2]) + sum_t'(prod4[line][u][3]);
+      end
+    end
+    for (int m = 0; m < 16; m++) begin
+      for (int part = 0; part < 4; part++) begin
+        sum32_q[m][part] <= sum_t'(prod32[m][4*part]) + sum_t'(prod32[m][4*part+1])
+            + sum_t'(prod32[m][4*part+2]) + sum_t'(prod32[m][4*part+3]);
       end
     end
   end
@@ -117,8 +192,8 @@ module tpz_rdo_fwd
   sum_t rounding_q;
 
   always_comb begin
-    if (ColumnPass) shift = 4'(beat_q[2].log2_size) + 4'd6;
-    else shift = 4'(beat_q[2].log2_size) - 4'd1 + (beat_q[2].bit_depth_10 ? 4'd2 : 4'd0);
+    if (ColumnPass) shift = 4'(tag_q[1].log2_size) + 4'd6;
+    else shift = 4'(tag_q[1].log2_size) - 4'd1 + (tag_q[1].bit_depth_10 ? 4'd2 : 4'd0);
   end
 
   always_ff @(posedge clk) begin
@@ -126,19 +201,42 @@ module tpz_rdo_fwd
     rounding_q <= sum_t'(1) <<< (shift - 4'd1);
   end
 
+  coef_t [BeatElems-1:0] out_q;
+  coef_t [BeatElems-1:0] odd_out_q;
+  coef_t [BeatElems-1:0] odd_hold_q;
+
   always_ff @(posedge clk) begin
     for (int m = 0; m < 8; m++) begin
-      if (beat_q[3].log2_size == 3'd4) begin
-        out_q[2*m]   <= coef_t'((sum8_q[0][m] + rounding_q) >>> shift_q);
-        out_q[2*m+1] <= coef_t'((sum16_q[m][0] + sum16_q[m][1] + rounding_q) >>> shift_q);
-      end else begin
-        out_q[m]   <= coef_t'((sum8_q[0][m] + rounding_q) >>> shift_q);
-        out_q[8+m] <= coef_t'((sum8_q[1][m] + rounding_q) >>> shift_q);
-      end
+      case (tag_q[2].log2_size)
+        3'd2: begin
+          out_q[m]   <= coef_t'((sum4_q[m/4][m%4] + rounding_q) >>> shift_q);
+          out_q[8+m] <= coef_t'((sum4_q[2+m/4][m%4] + rounding_q) >>> shift_q);
+        end
+        3'd3: begin
+          out_q[m]   <= coef_t'((sum8_q[0][m] + rounding_q) >>> shift_q);
+          out_q[8+m] <= coef_t'((sum8_q[1][m] + rounding_q) >>> shift_q);
+        end
+        default: begin
+          out_q[2*m]   <= coef_t'((sum8_q[0][m] + rounding_q) >>> shift_q);
+          out_q[2*m+1] <= coef_t'((sum16_q[m][0] + sum16_q[m][1] + rounding_q) >>> shift_q);
+        end
+      endcase
     end
+    for (int m = 0; m < 16; m++) begin
+      odd_out_q[m] <= coef_t'((sum32_q[m][0] + sum32_q[m][1] + sum32_q[m][2] + sum32_q[m][3]
+                               + rounding_q) >>> shift_q);
+    end
+    odd_hold_q <= odd_out_q;
   end
 
-  assign beat_out = beat_q[FwdLatency-1];
-  assign data_out = out_q;
+  // A 32-point line leaves one cycle later than the others, odd half second
+  logic late;
+
+  assign late = tag_q[TagStages-1].valid && tag_q[TagStages-1].log2_size == 3'd5;
+  always_comb begin
+    beat_out = late ? tag_q[TagStages-1] : tag_q[FwdLatency-1];
+    if (!late && tag_q[FwdLatency-1].log2_size == 3'd5) beat_out.valid = 1'b0;
+  end
+  assign data_out = (late && tag_q[TagStages-1].index[0]) ? odd_hold_q : out_q;
 
 endmodule

@@ -1,7 +1,9 @@
-// One pass of the inverse DCT on a beat: one 16-point line or two 8-point lines.
-// The even and odd halves are sums of constant products, and the output
-// butterflies put them back together. Every output is clipped to 16 bits, which
-// is the standard's clip after the first pass and exact after the second.
+// One pass of the inverse transform on a beat of four 4-point lines (DCT or DST),
+// two 8-point lines, one 16-point line or half of a 32-point line. Sums stay at
+// full precision until the last stage shifts and clips them to 16 bits.
+// A 32-point line comes as its even coefficients and then its odd ones. We run
+// the even beat through the 16-point unit and hold the result until the odd
+// products are in, then hand out the two halves of the line.
 module tpz_rdo_inv
   import tpz_pkg::*;
   import tpz_rdo_pkg::*;
@@ -13,47 +15,46 @@ module tpz_rdo_inv
     input  beat_t                 beat_in,
     input  coef_t [BeatElems-1:0] data_in,
     output beat_t                 beat_out,
+    output logic                  next_valid,
     output coef_t [BeatElems-1:0] data_out
 );
 
+  localparam int unsigned TagStages = InvLatency + WidePassExtra;
   localparam int unsigned ProdW = 24;
-  localparam int unsigned SumW = 30;
+  localparam int unsigned SumW = 32;
 
   typedef logic signed [ProdW-1:0] prod_t;
   typedef logic signed [SumW-1:0] sum_t;
 
-  beat_t beat_q[InvLatency];
-
-  coef_t [1:0][7:0] line;
-  prod_t [1:0][3:0][3:0] prod_even_q;
-  prod_t [1:0][3:0][3:0] prod_odd_q;
-  prod_t [7:0][7:0] prod16_q;
-  sum_t [1:0][3:0] even_q;
-  sum_t [1:0][3:0] odd_q;
-  sum_t [7:0][1:0] odd16_part_q;
-  sum_t [1:0][7:0] half_q;
-  sum_t [7:0] odd16_q;
-  coef_t [BeatElems-1:0] out_q;
+  beat_t tag_q[TagStages];
 
   // Tag pipeline
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int stage = 0; stage < InvLatency; stage++) beat_q[stage] <= '0;
+      for (int stage = 0; stage < TagStages; stage++) tag_q[stage] <= '0;
     end else begin
-      beat_q[0] <= beat_in;
-      for (int stage = 1; stage < InvLatency; stage++) beat_q[stage] <= beat_q[stage-1];
+      tag_q[0] <= beat_in;
+      for (int stage = 1; stage < TagStages; stage++) tag_q[stage] <= tag_q[stage-1];
     end
   end
 
   // Even coefficients of a 16-point line feed the 8-point unit
+  coef_t [1:0][7:0] line;
+
   always_comb begin
     for (int j = 0; j < 8; j++) begin
-      line[0][j] = (beat_in.log2_size == 3'd4) ? data_in[2*j] : data_in[j];
+      line[0][j] = (beat_in.log2_size >= 3'd4) ? data_in[2*j] : data_in[j];
       line[1][j] = data_in[8+j];
     end
   end
 
   // Constant products
+  prod_t [1:0][3:0][3:0] prod_even_q;
+  prod_t [1:0][3:0][3:0] prod_odd_q;
+  prod_t [7:0][7:0] prod16_q;
+  prod_t [3:0][3:0][3:0] prod4_q;
+  prod_t [15:0][15:0] prod32_q;
+
   for (genvar half = 0; half < 2; half++) begin : g_prod8
     for (genvar k = 0; k < 4; k++) begin : g_out
       for (genvar j = 0; j < 4; j++) begin : g_term
@@ -76,7 +77,35 @@ module tpz_rdo_inv
     end
   end
 
+  for (genvar line4 = 0; line4 < 4; line4++) begin : g_prod4
+    for (genvar k = 0; k < 4; k++) begin : g_out
+      for (genvar u = 0; u < 4; u++) begin : g_term
+        localparam int DctCoef = dct_coef(2, u, k);
+        localparam int DstCoef = dst_coef(u, k);
+        always_ff @(posedge clk) begin
+          prod4_q[line4][k][u] <= prod_t'(data_in[4*line4+u])
+              * prod_t'(beat_in.dst ? DstCoef : DctCoef);
+        end
+      end
+    end
+  end
+
+  for (genvar k = 0; k < 16; k++) begin : g_prod32
+    for (genvar m = 0; m < 16; m++) begin : g_term
+      localparam int OddCoef = dct_coef(5, 2 * m + 1, k);
+      always_ff @(posedge clk) begin
+        prod32_q[k][m] <= prod_t'(data_in[m]) * prod_t'(OddCoef);
+      end
+    end
+  end
+
   // Partial sums
+  sum_t [ 1:0][3:0] even_q;
+  sum_t [ 1:0][3:0] odd_q;
+  sum_t [ 7:0][1:0] odd16_part_q;
+  sum_t [ 3:0][3:0] sum4_q;
+  sum_t [15:0][3:0] odd32_part_q;
+
   always_ff @(posedge clk) begin
     for (int half = 0; half < 2; half++) begin
       for (int k = 0; k < 4; k++) begin
@@ -92,22 +121,38 @@ module tpz_rdo_inv
             + sum_t'(prod16_q[k][4*part+2]) + sum_t'(prod16_q[k][4*part+3]);
       end
     end
+    for (int line4 = 0; line4 < 4; line4++) begin
+      for (int k = 0; k < 4; k++) begin
+        sum4_q[line4][k] <= sum_t'(prod4_q[line4][k][0]) + sum_t'(prod4_q[line4][k][1])
+            + sum_t'(prod4_q[line4][k][2]) + sum_t'(prod4_q[line4][k][3]);
+      end
+    end
+    for (int k = 0; k < 16; k++) begin
+      for (int part = 0; part < 4; part++) begin
+        odd32_part_q[k][part] <= sum_t'(prod32_q[k][4*part]) + sum_t'(prod32_q[k][4*part+1])
+            + sum_t'(prod32_q[k][4*part+2]) + sum_t'(prod32_q[k][4*part+3]);
+      end
+    end
   end
 
-  // 8-point butterflies with the rounding offset folded in
+  // 8-point butterflies and the odd totals, with the rounding offset folded into
+  // the even side so that every output below takes it exactly once
   logic [3:0] shift;
   sum_t rounding;
 
   always_comb begin
     if (ColumnPass) shift = 4'd7;
-    else shift = beat_q[1].bit_depth_10 ? 4'd10 : 4'd12;
+    else shift = tag_q[1].bit_depth_10 ? 4'd10 : 4'd12;
     rounding = sum_t'(1) <<< (shift - 4'd1);
   end
 
+  sum_t [1:0][7:0] half_q;
+  sum_t [7:0] odd16_q;
+  sum_t [3:0][3:0] sum4_d_q;
+  sum_t [15:0] odd32_q;
   logic [3:0] shift_q;
 
   always_ff @(posedge clk) begin
-    shift_q <= shift;
     for (int half = 0; half < 2; half++) begin
       for (int k = 0; k < 4; k++) begin
         half_q[half][k]   <= even_q[half][k] + odd_q[half][k] + rounding;
@@ -115,28 +160,75 @@ module tpz_rdo_inv
       end
     end
     for (int k = 0; k < 8; k++) odd16_q[k] <= odd16_part_q[k][0] + odd16_part_q[k][1];
+    for (int line4 = 0; line4 < 4; line4++) begin
+      for (int k = 0; k < 4; k++) sum4_d_q[line4][k] <= sum4_q[line4][k] + rounding;
+    end
+    for (int k = 0; k < 16; k++) begin
+      odd32_q[k] <= odd32_part_q[k][0] + odd32_part_q[k][1] + odd32_part_q[k][2]
+          + odd32_part_q[k][3];
+    end
+    shift_q <= shift;
   end
 
-  // Output butterfly, shift and clip
+  // Line values, then shift and clip
   function automatic coef_t clip16(input sum_t value);
     if (value > sum_t'(32767)) return 16'sh7fff;
     if (value < -sum_t'(32768)) return 16'sh8000;
     return coef_t'(value);
   endfunction
 
-  always_ff @(posedge clk) begin
+  sum_t  [BeatElems-1:0] line_value;
+  sum_t  [BeatElems-1:0] even32_q;
+  coef_t [BeatElems-1:0] out_q;
+  coef_t [BeatElems-1:0] upper_q;
+  coef_t [BeatElems-1:0] upper_hold_q;
+
+  always_comb begin
+    line_value = '0;
     for (int k = 0; k < 8; k++) begin
-      if (beat_q[2].log2_size == 3'd4) begin
-        out_q[k]    <= clip16((half_q[0][k] + odd16_q[k]) >>> shift_q);
-        out_q[15-k] <= clip16((half_q[0][k] - odd16_q[k]) >>> shift_q);
-      end else begin
-        out_q[k]   <= clip16(half_q[0][k] >>> shift_q);
-        out_q[8+k] <= clip16(half_q[1][k] >>> shift_q);
-      end
+      case (tag_q[2].log2_size)
+        3'd2: begin
+          line_value[k]   = sum4_d_q[k/4][k%4];
+          line_value[8+k] = sum4_d_q[2+k/4][k%4];
+        end
+        3'd3: begin
+          line_value[k]   = half_q[0][k];
+          line_value[8+k] = half_q[1][k];
+        end
+        default: begin
+          line_value[k]    = half_q[0][k] + odd16_q[k];
+          line_value[15-k] = half_q[0][k] - odd16_q[k];
+        end
+      endcase
     end
   end
 
-  assign beat_out = beat_q[InvLatency-1];
-  assign data_out = out_q;
+  always_ff @(posedge clk) begin
+    even32_q <= line_value;
+    for (int k = 0; k < BeatElems; k++) begin
+      if (tag_q[2].log2_size == 3'd5) begin
+        out_q[k]   <= clip16((even32_q[k] + odd32_q[k]) >>> shift_q);
+        upper_q[k] <= clip16((even32_q[15-k] - odd32_q[15-k]) >>> shift_q);
+      end else begin
+        out_q[k]   <= clip16(line_value[k] >>> shift_q);
+        upper_q[k] <= '0;
+      end
+    end
+    upper_hold_q <= upper_q;
+  end
+
+  // A 32-point line leaves one cycle later than the others, upper half second
+  logic late;
+
+  assign late = tag_q[TagStages-1].valid && tag_q[TagStages-1].log2_size == 3'd5;
+  always_comb begin
+    beat_out = late ? tag_q[TagStages-1] : tag_q[InvLatency-1];
+    if (!late && tag_q[InvLatency-1].log2_size == 3'd5) beat_out.valid = 1'b0;
+  end
+
+  // A beat leaves next cycle, for reads that must line up with it
+  assign next_valid = (tag_q[TagStages-2].valid && tag_q[TagStages-2].log2_size == 3'd5)
+      || (tag_q[InvLatency-2].valid && tag_q[InvLatency-2].log2_size != 3'd5);
+  assign data_out = (late && tag_q[TagStages-1].index[0]) ? upper_hold_q : out_q;
 
 endmodule

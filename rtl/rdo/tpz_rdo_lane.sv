@@ -1,122 +1,97 @@
 // One RDO lane: prediction, forward transform, quantization, reconstruction,
-// SSE and rate of a transform block at 16 samples a cycle. Every stage has a
-// fixed latency, so a job never stalls once accepted. We space accepts by the
-// job's beat count and hold them back when no result slot is free, which is the
-// only back-pressure the result port has on the pipeline.
+// SSE and rate of a transform block at 16 samples a cycle, with its scratch
+// buffers and commit port. Every stage has a fixed latency for a block size, so
+// a job never stalls once accepted. We space accepts so that the beats of two
+// jobs never meet in any stage, which lets jobs of every size follow each other.
 module tpz_rdo_lane
   import tpz_pkg::*;
   import tpz_rdo_pkg::*;
 (
-    input  logic                                     clk,
-    input  logic                                     rst_n,
-           tpz_cfg_if.unit                           cfg,
-           tpz_job_if.sink                           job,
-           tpz_result_if.source                      result,
-           tpz_fs_wr_if.lane                         fs_wr,
-    input  logic                [          1:0]      buffer_valid,
-    input  logic                [          1:0][1:0] buffer_quadrant,
-    input  logic                                     chroma_valid,
-    output cache_req_t                               cache_req,
-    input  sample_t             [BeatElems-1:0]      cache_data,
-    output logic                                     pending_luma,
-    output logic                [          1:0]      pending_quadrant,
-    output logic                [          1:0]      luma_reading,
-    output logic                                     reads_idle
+    input  logic                                clk,
+    input  logic                                rst_n,
+           tpz_cfg_if.unit                      cfg,
+           tpz_job_if.sink                      job,
+           tpz_result_if.source                 result,
+           tpz_commit_if.sink                   commit,
+           tpz_fs_wr_if.lane                    fs_wr,
+    input  logic                                fill_ready,
+    input  logic                                job_region,
+    output cache_req_t                          cache_req,
+    input  sample_t             [BeatElems-1:0] cache_data,
+    output logic                [          1:0] region_busy
 );
 
-  localparam int unsigned PredDelay = FwdLatency + TransposeLatency + FwdLatency + QuantLatency
-      + DequantLatency + InvLatency + TransposeLatency + InvLatency;
-  localparam int unsigned LevelDelay = DequantLatency + InvLatency + TransposeLatency
-      + InvLatency + 1 - TransposeLatency;
   localparam int unsigned CountW = $clog2(CtxDepth + 1);
+  localparam int unsigned TailW = 8;
+  localparam int unsigned FifoDepth = 256;
+  localparam int unsigned FifoAddrW = 8;
 
-  // Cache hit of the offered job
-  logic [1:0] job_quadrant;
-  logic job_luma;
-  logic job_hit;
-
-  always_comb begin
-    job_luma = job.job.comp == CompY;
-    job_quadrant = {job.job.y4[3], job.job.x4[3]};
-    if (job_luma) begin
-      job_hit = buffer_valid[job_quadrant[0]] && buffer_quadrant[job_quadrant[0]] == job_quadrant;
-    end else begin
-      job_hit = chroma_valid;
-    end
-  end
-
-  assign pending_luma = job.valid && job_luma;
-  assign pending_quadrant = job_quadrant;
-
-  // Accept spacing and context allocation
-  logic [BeatIdxW-1:0] gap;
+  // Accept spacing. A job of n beats taken at s lets the next one start at
+  // s + n, and a job of n' beats only once s' + 2n' + E' >= s + 3n + E, where E
+  // is the extra latency of a 32x32 block. Beats of the two then stay apart in
+  // every stage, including the second transposer where a small block would
+  // otherwise catch up with a large one.
+  logic [BeatIdxW-1:0] spacing;
+  logic [TailW-1:0] tail;
+  logic [TailW-1:0] job_span;
+  logic [TailW-1:0] job_tail;
+  logic [BeatIdxW:0] job_beats;
   ctx_t alloc_ctx;
-  ctx_t head_ctx;
   logic [CountW-1:0] ctx_count;
   logic accept;
   logic pop;
 
+  always_comb begin
+    job_beats = block_beats(job.job.log2_size);
+    job_span  = {job_beats, 1'b0} + ((job.job.log2_size == 3'd5) ? TailW'(LaneWideExtra) : '0);
+    job_tail  = TailW'(job_beats) + job_span - TailW'(1);
+  end
+
+  assign job.ready = fill_ready && spacing == '0 && tail <= job_span
+      && ctx_count < CountW'(CtxDepth);
   assign accept = job.valid && job.ready;
-  assign job.ready = job_hit && gap == '0 && ctx_count < CountW'(CtxDepth);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      gap <= '0;
+      spacing <= '0;
+      tail <= '0;
       alloc_ctx <= '0;
       ctx_count <= '0;
     end else begin
-      if (accept) gap <= (job.job.log2_size == 3'd4) ? BeatIdxW'(15) : BeatIdxW'(3);
-      else if (gap != '0) gap <= gap - BeatIdxW'(1);
+      if (accept) spacing <= BeatIdxW'(job_beats - 7'd1);
+      else if (spacing != '0) spacing <= spacing - BeatIdxW'(1);
+      if (accept) tail <= job_tail;
+      else if (tail != '0) tail <= tail - TailW'(1);
       if (accept) alloc_ctx <= alloc_ctx + ctx_t'(1);
       ctx_count <= ctx_count + CountW'(accept) - CountW'(pop);
     end
   end
 
-  // Reads in flight, per luma buffer and for chroma
-  logic read_done;
-  logic read_done_chroma;
-  logic read_done_region;
-  logic [2:0][2:0] reads;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Chain jobs are not yet moved ahead of background blocks, the lane keeps issue order
+  logic job_chain;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  logic [2:0] read_start;
-  logic [2:0] read_end;
-
-  always_comb begin
-    for (int region = 0; region < 3; region++) begin
-      read_start[region] = accept && (job_luma ? region == int'(job_quadrant[0]) : region == 2);
-      read_end[region] = read_done
-          && (read_done_chroma ? region == 2 : region == int'(read_done_region));
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      reads <= '0;
-    end else begin
-      for (int region = 0; region < 3; region++) begin
-        reads[region] <= reads[region] + 3'(read_start[region]) - 3'(read_end[region]);
-      end
-    end
-  end
-
-  assign luma_reading = {reads[1] != '0, reads[0] != '0};
-  assign reads_idle   = reads == '0;
+  assign job_chain = job.job.chain;
 
   // Picture settings of the offered job
   logic job_bit_depth_10;
   logic job_table_bank;
+  logic job_strong_smooth;
   logic signed [4:0] job_cb_offset;
   logic signed [4:0] job_cr_offset;
 
   assign job_bit_depth_10 = cfg.ring[job.job.tag].bit_depth_10;
   assign job_table_bank = cfg.ring[job.job.tag].bank;
+  assign job_strong_smooth = cfg.ring[job.job.tag].strong_smooth;
   assign job_cb_offset = cfg.ring[job.job.tag].cb_qp_offset;
   assign job_cr_offset = cfg.ring[job.job.tag].cr_qp_offset;
 
   // Job context
   place_t place[CtxDepth];
-  logic [7:0] job_id[CtxDepth];
+  logic [JobIdW-1:0] job_id[CtxDepth];
   logic job_bank[CtxDepth];
+  logic read_region[CtxDepth];
   quant_par_t quant_par[CtxDepth];
   dequant_par_t dequant_par[CtxDepth];
   logic [RateW-1:0] job_rate[CtxDepth];
@@ -125,14 +100,14 @@ module tpz_rdo_lane
   always_ff @(posedge clk) begin
     if (accept) begin
       place[alloc_ctx] <= '{
-          write_fs: job.job.write_fs,
-          fs_half: job.job.fs_half,
+          buf_sel: job.job.scratch,
           comp: job.job.comp,
           x4: job.job.x4,
           y4: job.job.y4
       };
       job_id[alloc_ctx] <= job.job.id;
       job_bank[alloc_ctx] <= job_table_bank;
+      read_region[alloc_ctx] <= job_region;
     end
   end
 
@@ -161,7 +136,7 @@ module tpz_rdo_lane
       end
     end
     par_stage_q[0].ctx <= alloc_ctx;
-    par_stage_q[0].chroma <= !job_luma;
+    par_stage_q[0].chroma <= job.job.comp != CompY;
     par_stage_q[0].bit_depth_10 <= job_bit_depth_10;
     par_stage_q[0].log2_size <= job.job.log2_size;
     for (int stage = 1; stage < 4; stage++) begin
@@ -177,13 +152,17 @@ module tpz_rdo_lane
   logic signed [6:0] qp_mapped;
 
   always_comb begin
-    chroma_offset = (job.job.comp == CompCr) ? 7'(job_cr_offset) : 7'(job_cb_offset);
-    qpi_low = par_stage_q[0].bit_depth_10 ? -7'sd12 : 7'sd0;
+    case (job.job.comp)
+      CompY:   chroma_offset = 7'sd0;
+      CompCb:  chroma_offset = 7'(job_cb_offset);
+      default: chroma_offset = 7'(job_cr_offset);
+    endcase
+    qpi_low   = par_stage_q[0].bit_depth_10 ? -7'sd12 : 7'sd0;
     qp_mapped = par_stage_q[1].chroma ? chroma_qp(qpi_q) : qpi_q;
   end
 
   always_ff @(posedge clk) begin
-    qp_sum_q <= signed'({1'b0, job.job.qp}) + (job_luma ? 7'sd0 : chroma_offset);
+    qp_sum_q <= signed'({1'b0, job.job.qp}) + chroma_offset;
 
     if (qp_sum_q < qpi_low) qpi_q <= qpi_low;
     else if (qp_sum_q > 7'sd57) qpi_q <= 7'sd57;
@@ -221,6 +200,7 @@ module tpz_rdo_lane
   // Prediction and original samples
   beat_t pred_beat;
   sample_t [BeatElems-1:0] pred;
+  sample_t [BeatElems-1:0] orig;
 
   tpz_rdo_pred u_pred (
       .clk             (clk),
@@ -233,27 +213,43 @@ module tpz_rdo_lane
       .x4_in           (job.job.x4),
       .y4_in           (job.job.y4),
       .ctx_in          (alloc_ctx),
+      .region_in       (job_region),
       .bit_depth_10_in (job_bit_depth_10),
+      .strong_smooth_in(job_strong_smooth),
       .cache_req       (cache_req),
-      .read_done       (read_done),
-      .read_done_chroma(read_done_chroma),
-      .read_done_region(read_done_region),
+      .cache_data      (cache_data),
       .beat_out        (pred_beat),
-      .pred_out        (pred)
+      .pred_out        (pred),
+      .orig_out        (orig)
   );
 
-  // Residual
-  beat_t res_beat;
-  coef_t [BeatElems-1:0] residual;
-  sample_t [1:0][BeatElems-1:0] pred_orig;
+  // Original cache reads in flight per region
+  logic [1:0][CountW-1:0] region_jobs;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) res_beat <= '0;
-    else res_beat <= pred_beat;
-    for (int e = 0; e < BeatElems; e++) begin
-      residual[e] <= coef_t'({1'b0, cache_data[e]}) - coef_t'({1'b0, pred[e]});
+    if (!rst_n) begin
+      region_jobs <= '0;
+    end else begin
+      for (int region = 0; region < 2; region++) begin
+        region_jobs[region] <= region_jobs[region]
+            + CountW'(accept && job_region == region[0])
+            - CountW'(pred_beat.valid && pred_beat.last
+                      && read_region[pred_beat.ctx] == region[0]);
+      end
     end
-    pred_orig <= {cache_data, pred};
+  end
+
+  assign region_busy = {region_jobs[1] != '0, region_jobs[0] != '0};
+
+  // Residual, and prediction with original kept until reconstruction
+  coef_t [BeatElems-1:0] residual;
+  logic  [FifoAddrW-1:0] fifo_write;
+  logic  [FifoAddrW-1:0] fifo_read;
+
+  always_comb begin
+    for (int e = 0; e < BeatElems; e++) begin
+      residual[e] = coef_t'({1'b0, orig[e]}) - coef_t'({1'b0, pred[e]});
+    end
   end
 
   // Forward transform
@@ -269,14 +265,14 @@ module tpz_rdo_lane
   ) u_fwd_row (
       .clk     (clk),
       .rst_n   (rst_n),
-      .beat_in (res_beat),
+      .beat_in (pred_beat),
       .data_in (residual),
       .beat_out(row_beat),
       .data_out(row_coef)
   );
 
   tpz_rdo_transpose #(
-      .ElemW(CoefW)
+      .WriteRows(1'b1)
   ) u_fwd_turn (
       .clk     (clk),
       .rst_n   (rst_n),
@@ -336,43 +332,19 @@ module tpz_rdo_lane
     end
   end
 
-  // Levels in raster order for the final store
-  coef_t [BeatElems-1:0] level_rows;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The fixed delay already lines these rows up with the reconstruction
-  beat_t level_row_beat;
-  /* verilator lint_on UNUSEDSIGNAL */
-  coef_t [BeatElems-1:0] level_rows_late;
-
-  tpz_rdo_transpose #(
-      .ElemW(CoefW)
-  ) u_level_turn (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .beat_in (level_beat),
-      .data_in (levels),
-      .beat_out(level_row_beat),
-      .data_out(level_rows)
-  );
-
-  tpz_rdo_delay #(
-      .Width(BeatElems * CoefW),
-      .Delay(LevelDelay)
-  ) u_level_delay (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .data_in (level_rows),
-      .data_out(level_rows_late)
-  );
-
   // Dequantization and inverse transform
   beat_t deq_beat;
   coef_t [BeatElems-1:0] deq_coef;
   beat_t inv_col_beat;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the row pass lines the prediction queue up with its output
+  logic inv_col_next;
+  /* verilator lint_on UNUSEDSIGNAL */
   coef_t [BeatElems-1:0] inv_col;
   beat_t inv_turn_beat;
   coef_t [BeatElems-1:0] inv_turn;
   beat_t inv_row_beat;
+  logic inv_row_next;
   coef_t [BeatElems-1:0] inv_row;
 
   tpz_rdo_dequant u_dequant (
@@ -388,16 +360,17 @@ module tpz_rdo_lane
   tpz_rdo_inv #(
       .ColumnPass(1'b1)
   ) u_inv_col (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .beat_in (deq_beat),
-      .data_in (deq_coef),
-      .beat_out(inv_col_beat),
-      .data_out(inv_col)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .beat_in   (deq_beat),
+      .data_in   (deq_coef),
+      .beat_out  (inv_col_beat),
+      .next_valid(inv_col_next),
+      .data_out  (inv_col)
   );
 
   tpz_rdo_transpose #(
-      .ElemW(CoefW)
+      .WriteRows(1'b0)
   ) u_inv_turn (
       .clk     (clk),
       .rst_n   (rst_n),
@@ -410,27 +383,42 @@ module tpz_rdo_lane
   tpz_rdo_inv #(
       .ColumnPass(1'b0)
   ) u_inv_row (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .beat_in (inv_turn_beat),
-      .data_in (inv_turn),
-      .beat_out(inv_row_beat),
-      .data_out(inv_row)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .beat_in   (inv_turn_beat),
+      .data_in   (inv_turn),
+      .beat_out  (inv_row_beat),
+      .next_valid(inv_row_next),
+      .data_out  (inv_row)
+  );
+
+  // Prediction and original of each beat, in beat order
+  sample_t [1:0][BeatElems-1:0] pred_orig_late;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fifo_write <= '0;
+      fifo_read  <= '0;
+    end else begin
+      if (pred_beat.valid) fifo_write <= fifo_write + FifoAddrW'(1);
+      if (inv_row_next) fifo_read <= fifo_read + FifoAddrW'(1);
+    end
+  end
+
+  tpz_ram_1r1w #(
+      .Depth(FifoDepth),
+      .Width(2 * BeatElems * SampleW)
+  ) u_pred_fifo (
+      .clk    (clk),
+      .wr_en  (pred_beat.valid),
+      .wr_addr(fifo_write),
+      .wr_data({orig, pred}),
+      .rd_en  (inv_row_next),
+      .rd_addr(fifo_read),
+      .rd_data(pred_orig_late)
   );
 
   // Reconstruction
-  sample_t [1:0][BeatElems-1:0] pred_orig_late;
-
-  tpz_rdo_delay #(
-      .Width(2 * BeatElems * SampleW),
-      .Delay(PredDelay)
-  ) u_pred_delay (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .data_in (pred_orig),
-      .data_out(pred_orig_late)
-  );
-
   beat_t recon_beat;
   sample_t [BeatElems-1:0] recon;
   logic recon_done;
@@ -455,20 +443,31 @@ module tpz_rdo_lane
       .right    (right)
   );
 
-  tpz_rdo_fs_write u_fs_write (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .beat_in (recon_beat),
-      .place_in(place[recon_beat.ctx]),
-      .recon_in(recon),
-      .level_in(level_rows_late),
-      .fs_wr   (fs_wr)
+  // Scratch buffers and commits
+  tpz_rdo_scratch u_scratch (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .level_beat (level_beat),
+      .level_place(place[level_beat.ctx]),
+      .level_in   (levels),
+      .recon_beat (recon_beat),
+      .recon_place(place[recon_beat.ctx]),
+      .recon_in   (recon),
+      .commit     (commit),
+      .fs_wr      (fs_wr)
   );
 
-  // Results, kept by context and handed out in context order
+  // Results, kept by context and handed out in context order. The next result is
+  // read while the current one is taken, so the port can move one a cycle, and a
+  // result that finds the queue empty goes straight to the port.
   result_t finished;
+  result_t queued;
+  result_t direct_q;
+  logic direct_sel;
   logic [CtxDepth-1:0] finished_valid;
+  ctx_t fetch_ctx;
   logic fetch;
+  logic direct;
 
   assign finished = '{
           id: job_id[recon_ctx],
@@ -484,32 +483,41 @@ module tpz_rdo_lane
       .Width($bits(result_t))
   ) u_results (
       .clk    (clk),
-      .wr_en  (recon_done),
+      .wr_en  (recon_done && !direct),
       .wr_addr(recon_ctx),
       .wr_data(finished),
       .rd_en  (fetch),
-      .rd_addr(head_ctx),
-      .rd_data(result.result)
+      .rd_addr(fetch_ctx),
+      .rd_data(queued)
   );
 
-  assign fetch = finished_valid[head_ctx] && !result.valid;
-  assign pop   = result.valid && result.ready;
+  assign pop = result.valid && result.ready;
+  assign fetch = finished_valid[fetch_ctx] && (!result.valid || pop);
+  assign direct = recon_done && recon_ctx == fetch_ctx && !finished_valid[fetch_ctx]
+      && (!result.valid || pop);
+  assign result.result = direct_sel ? direct_q : queued;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       finished_valid <= '0;
       result.valid <= 1'b0;
-      head_ctx <= '0;
+      fetch_ctx <= '0;
+      direct_sel <= 1'b0;
     end else begin
-      if (recon_done) finished_valid[recon_ctx] <= 1'b1;
+      if (recon_done && !direct) finished_valid[recon_ctx] <= 1'b1;
       if (fetch) begin
-        result.valid <= 1'b1;
-      end else if (pop) begin
-        result.valid <= 1'b0;
-        finished_valid[head_ctx] <= 1'b0;
-        head_ctx <= head_ctx + ctx_t'(1);
+        finished_valid[fetch_ctx] <= 1'b0;
+        direct_sel <= 1'b0;
+      end else if (direct) begin
+        direct_sel <= 1'b1;
       end
+      if (fetch || direct) fetch_ctx <= fetch_ctx + ctx_t'(1);
+      result.valid <= fetch || direct || (result.valid && !pop);
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (direct) direct_q <= finished;
   end
 
 endmodule

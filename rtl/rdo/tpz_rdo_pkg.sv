@@ -2,36 +2,51 @@
 package tpz_rdo_pkg;
   import tpz_pkg::*;
 
-  // Beats of 16 elements
+  // Beats of 16 elements, up to 64 per block
   localparam int BeatElems = 16;
   localparam int CoefW = 16;
-  localparam int MaxBeats = 16;
-  localparam int BeatIdxW = 4;
+  localparam int MaxBeats = 64;
+  localparam int BeatIdxW = 6;
 
   // Job contexts of one lane
   localparam int CtxDepth = 32;
   localparam int CtxW = 5;
 
-  // Stage latencies in cycles
-  localparam int FwdLatency = 5;
+  // Stage latencies in cycles, a 32-point pass taking one cycle more
+  localparam int FwdLatency = 4;
   localparam int InvLatency = 4;
-  localparam int TransposeLatency = 17;
-  localparam int QuantLatency = 5;
-  localparam int DequantLatency = 3;
+  localparam int TransposeExtra = 1;
+  localparam int QuantLatency = 3;
+  localparam int DequantLatency = 2;
+  localparam int ReconLatency = 3;
+  localparam int ResultLatency = 1;
+  localparam int WidePassExtra = 1;
 
-  // Job accept to result valid, with the result port ready
+  // First prediction beat to result valid with the result port ready. A block of
+  // n beats passes the prediction and both transposers in n cycles each.
+  localparam int LaneFixed = 2 * FwdLatency + 2 * TransposeExtra + QuantLatency
+      + DequantLatency + 2 * InvLatency + ReconLatency + ResultLatency;
+  localparam int LaneWideExtra = 4 * WidePassExtra;
   /* verilator lint_off UNUSEDPARAM */
   // Read by the checker and by schedules outside the lanes
-  localparam int LaneLatency8x8 = 78;
-  localparam int LaneLatency16x16 = 90;
+  localparam int LaneLatency4x4 = LaneFixed + 3;
+  localparam int LaneLatency8x8 = LaneFixed + 12;
+  localparam int LaneLatency16x16 = LaneFixed + 48;
+  localparam int LaneLatency32x32 = LaneFixed + 192 + LaneWideExtra;
   /* verilator lint_on UNUSEDPARAM */
 
-  // Original cache
+  // Original cache: four banks of two halves of 4-sample quads, two CTUs
   localparam int CacheBanks = 4;
-  localparam int CacheGroup = 4;
-  localparam int CacheWordW = 2 * CacheGroup * SampleW;
-  localparam int CacheDepth = 128;
-  localparam int CacheAddrW = 7;
+  localparam int QuadW = 4 * SampleW;
+  localparam int CacheCtuWords = 192;
+  localparam int CacheDepth = 2 * CacheCtuWords;
+  localparam int CacheAddrW = 9;
+
+  // Lane scratch: eight banks of 4x4 block words, two buffers
+  localparam int ScratchBanks = 8;
+  localparam int ScratchBufWords = 48;
+  localparam int ScratchDepth = 2 * ScratchBufWords;
+  localparam int ScratchAddrW = 7;
 
   typedef logic signed [CoefW-1:0] coef_t;
   typedef logic [CtxW-1:0] ctx_t;
@@ -44,16 +59,17 @@ package tpz_rdo_pkg;
     logic [BeatIdxW-1:0] index;
     logic [2:0] log2_size;
     logic bit_depth_10;
+    logic dst;
     ctx_t ctx;
   } beat_t;
 
-  // Original cache read of one beat
+  // Original cache read of one beat: top-left quad and block size
   typedef struct packed {
     logic valid;
-    logic chroma;
     logic region;
-    logic [4:0] row;
-    logic [2:0] group;
+    comp_e comp;
+    logic [5:0] row;
+    logic [3:0] col4;
     logic [2:0] log2_size;
   } cache_req_t;
 
@@ -70,14 +86,23 @@ package tpz_rdo_pkg;
     logic [3:0]  bdshift;
   } dequant_par_t;
 
-  // Final store placement of one job
+  // Scratch placement of one job
   typedef struct packed {
-    logic write_fs;
-    logic fs_half;
+    logic buf_sel;
     comp_e comp;
     logic [3:0] x4;
     logic [3:0] y4;
   } place_t;
+
+  // Beats of a block of log2 size 2 to 5
+  function automatic logic [BeatIdxW:0] block_beats(input logic [2:0] log2_size);
+    case (log2_size)
+      3'd2: return 7'd1;
+      3'd3: return 7'd4;
+      3'd4: return 7'd16;
+      default: return 7'd64;
+    endcase
+  endfunction
 
   // Magnitudes of the 32-point DCT basis, index m for angle m*pi/64
   function automatic int dct_magnitude(input int m);
@@ -126,6 +151,65 @@ package tpz_rdo_pkg;
     if (angle < 64) return -dct_magnitude(64 - angle);
     if (angle < 96) return -dct_magnitude(angle - 64);
     return dct_magnitude(128 - angle);
+  endfunction
+
+  // Entry (u, k) of the 4x4 DST matrix
+  function automatic int dst_coef(input int u, input int k);
+    case (4 * u + k)
+      0: return 29;
+      1: return 55;
+      2: return 74;
+      3: return 84;
+      4: return 74;
+      5: return 74;
+      6: return 0;
+      7: return -74;
+      8: return 84;
+      9: return -29;
+      10: return -74;
+      11: return 55;
+      12: return 55;
+      13: return -84;
+      14: return 74;
+      default: return -29;
+    endcase
+  endfunction
+
+  // intraPredAngle of an angular mode
+  function automatic logic signed [6:0] pred_angle(input mode_t mode);
+    case (mode)
+      6'd2, 6'd34: return 7'sd32;
+      6'd3, 6'd33: return 7'sd26;
+      6'd4, 6'd32: return 7'sd21;
+      6'd5, 6'd31: return 7'sd17;
+      6'd6, 6'd30: return 7'sd13;
+      6'd7, 6'd29: return 7'sd9;
+      6'd8, 6'd28: return 7'sd5;
+      6'd9, 6'd27: return 7'sd2;
+      6'd11, 6'd25: return -7'sd2;
+      6'd12, 6'd24: return -7'sd5;
+      6'd13, 6'd23: return -7'sd9;
+      6'd14, 6'd22: return -7'sd13;
+      6'd15, 6'd21: return -7'sd17;
+      6'd16, 6'd20: return -7'sd21;
+      6'd17, 6'd19: return -7'sd26;
+      6'd18: return -7'sd32;
+      default: return 7'sd0;
+    endcase
+  endfunction
+
+  // invAngle of a mode with a negative angle
+  function automatic logic signed [13:0] inv_angle(input mode_t mode);
+    case (mode)
+      6'd11, 6'd25: return -14'sd4096;
+      6'd12, 6'd24: return -14'sd1638;
+      6'd13, 6'd23: return -14'sd910;
+      6'd14, 6'd22: return -14'sd630;
+      6'd15, 6'd21: return -14'sd482;
+      6'd16, 6'd20: return -14'sd390;
+      6'd17, 6'd19: return -14'sd315;
+      default: return -14'sd256;
+    endcase
   endfunction
 
   // Qp' split into Qp'/6 and Qp'%6 by comparison
@@ -186,6 +270,32 @@ package tpz_rdo_pkg;
       7'sd42:  return 7'sd37;
       default: return 7'sd37;
     endcase
+  endfunction
+
+  // Position (row, column) in the block of element e of beat b, in row order
+  function automatic logic [9:0] row_beat_pos(input logic [2:0] log2_size,
+                                              input logic [BeatIdxW-1:0] beat, input int e);
+    logic [4:0] x;
+    logic [4:0] y;
+    case (log2_size)
+      3'd2: begin
+        y = 5'(e / 4);
+        x = 5'(e % 4);
+      end
+      3'd3: begin
+        y = 5'({beat[1:0], 1'b0}) + 5'(e / 8);
+        x = 5'(e % 8);
+      end
+      3'd4: begin
+        y = 5'(beat[3:0]);
+        x = 5'(e);
+      end
+      default: begin
+        y = beat[5:1];
+        x = {beat[0], 4'(e)};
+      end
+    endcase
+    return {y, x};
   endfunction
 
 endpackage

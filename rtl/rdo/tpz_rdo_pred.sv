@@ -1,7 +1,8 @@
-// Intra prediction of one job, a beat per cycle, with the original cache read of
-// the same beat. A short setup pipeline smooths the references, forms the DC
-// value and the filtered edge, and then loads the beat generator. The lane spaces
-// its accepts so that a load never lands on a job that is still generating.
+// Intra prediction of one job, a beat per cycle, with the original samples of the
+// same beat. In the cycle a job is taken we smooth its references into left and
+// above lines, and the generator loads them with the angular reference of the
+// mode and the DC value. It then evaluates planar, DC or angular prediction per
+// sample. The lane spaces its accepts so that a load never cuts a job short.
 module tpz_rdo_pred
   import tpz_pkg::*;
   import tpz_rdo_pkg::*;
@@ -16,21 +17,28 @@ module tpz_rdo_pred
     input  logic       [          3:0]              x4_in,
     input  logic       [          3:0]              y4_in,
     input  ctx_t                                    ctx_in,
+    input  logic                                    region_in,
     input  logic                                    bit_depth_10_in,
+    input  logic                                    strong_smooth_in,
     output cache_req_t                              cache_req,
-    output logic                                    read_done,
-    output logic                                    read_done_chroma,
-    output logic                                    read_done_region,
+    input  sample_t    [BeatElems-1:0]              cache_data,
     output beat_t                                   beat_out,
-    output sample_t    [BeatElems-1:0]              pred_out
+    output sample_t    [BeatElems-1:0]              pred_out,
+    output sample_t    [BeatElems-1:0]              orig_out
 );
 
-  localparam int unsigned SetupStages = 4;
+  localparam int unsigned SetupStages = 1;
+  localparam int unsigned LineLen = 64;
+  localparam int unsigned ExtLow = 32;
+  localparam int unsigned ExtLen = 98;
+  localparam int unsigned ExtIdxW = 7;
 
   typedef struct packed {
     logic valid;
     ctx_t ctx;
+    logic region;
     logic bit_depth_10;
+    logic strong_smooth;
     logic [2:0] log2_size;
     comp_e comp;
     mode_t mode;
@@ -38,176 +46,220 @@ module tpz_rdo_pred
     logic [3:0] y4;
   } setup_t;
 
-  setup_t setup_q[SetupStages];
+  setup_t setup_in;
+  setup_t setup_q  [SetupStages];
 
-  // Job registers
-  logic [MaxRefs-1:0][SampleW-1:0] refs_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      setup_q[0].valid <= 1'b0;
-    end else begin
-      setup_q[0].valid <= accept;
-    end
-    setup_q[0].ctx <= ctx_in;
-    setup_q[0].bit_depth_10 <= bit_depth_10_in;
-    setup_q[0].log2_size <= log2_size_in;
-    setup_q[0].comp <= comp_in;
-    setup_q[0].mode <= mode_in;
-    setup_q[0].x4 <= x4_in;
-    setup_q[0].y4 <= y4_in;
-    if (accept) refs_q <= refs_in;
+  // Job fields, smoothed in the cycle the job is taken
+  always_comb begin
+    setup_in.valid = accept;
+    setup_in.ctx = ctx_in;
+    setup_in.region = region_in;
+    setup_in.bit_depth_10 = bit_depth_10_in;
+    setup_in.strong_smooth = strong_smooth_in;
+    setup_in.log2_size = log2_size_in;
+    setup_in.comp = comp_in;
+    setup_in.mode = mode_in;
+    setup_in.x4 = x4_in;
+    setup_in.y4 = y4_in;
   end
 
   always_ff @(posedge clk) begin
-    for (int stage = 1; stage < SetupStages; stage++) begin
-      if (!rst_n) setup_q[stage].valid <= 1'b0;
-      else setup_q[stage].valid <= setup_q[stage-1].valid;
-      setup_q[stage].ctx <= setup_q[stage-1].ctx;
-      setup_q[stage].bit_depth_10 <= setup_q[stage-1].bit_depth_10;
-      setup_q[stage].log2_size <= setup_q[stage-1].log2_size;
-      setup_q[stage].comp <= setup_q[stage-1].comp;
-      setup_q[stage].mode <= setup_q[stage-1].mode;
-      setup_q[stage].x4 <= setup_q[stage-1].x4;
-      setup_q[stage].y4 <= setup_q[stage-1].y4;
-    end
+    if (!rst_n) setup_q[0].valid <= 1'b0;
+    else setup_q[0].valid <= setup_in.valid;
+    setup_q[0].ctx <= setup_in.ctx;
+    setup_q[0].region <= setup_in.region;
+    setup_q[0].bit_depth_10 <= setup_in.bit_depth_10;
+    setup_q[0].strong_smooth <= setup_in.strong_smooth;
+    setup_q[0].log2_size <= setup_in.log2_size;
+    setup_q[0].comp <= setup_in.comp;
+    setup_q[0].mode <= setup_in.mode;
+    setup_q[0].x4 <= setup_in.x4;
+    setup_q[0].y4 <= setup_in.y4;
   end
 
   // Reference smoothing
   logic smooth;
-  logic [ModeW-1:0] distance;
-  logic [ModeW-1:0] threshold;
-  logic [MaxRefs-1:0][SampleW-1:0] refs_smooth_q;
+  logic strong_smooth;
   logic [7:0] last_ref;
+  logic [MaxRefs-1:0][SampleW-1:0] refs_smooth;
 
   always_comb begin
     logic [ModeW-1:0] to_vertical;
     logic [ModeW-1:0] to_horizontal;
-    to_vertical = (setup_q[0].mode > ModeVer) ? setup_q[0].mode - ModeVer
-                                              : ModeVer - setup_q[0].mode;
-    to_horizontal = (setup_q[0].mode > ModeHor) ? setup_q[0].mode - ModeHor
-                                                : ModeHor - setup_q[0].mode;
+    logic [ModeW-1:0] distance;
+    logic [ModeW-1:0] threshold;
+    logic signed [SampleW+2:0] bend_above;
+    logic signed [SampleW+2:0] bend_left;
+    logic signed [SampleW+2:0] limit;
+    to_vertical = (setup_in.mode > ModeVer) ? setup_in.mode - ModeVer : ModeVer - setup_in.mode;
+    to_horizontal = (setup_in.mode > ModeHor) ? setup_in.mode - ModeHor : ModeHor - setup_in.mode;
     distance = (to_vertical < to_horizontal) ? to_vertical : to_horizontal;
-    case (setup_q[0].log2_size)
+    case (setup_in.log2_size)
       3'd3: threshold = 6'd7;
       3'd4: threshold = 6'd1;
       default: threshold = 6'd0;
     endcase
-    smooth = (setup_q[0].comp == CompY) && (setup_q[0].mode != ModeDc)
-        && (setup_q[0].log2_size != 3'd2) && (distance > threshold);
-    last_ref = 8'(4 << setup_q[0].log2_size);
+    smooth = (setup_in.comp == CompY) && (setup_in.mode != ModeDc)
+        && (setup_in.log2_size != 3'd2) && (distance > threshold);
+    last_ref = 8'(4 << setup_in.log2_size);
+
+    // Strong smoothing only at 32x32: corner 64, far ends 0 and 128, middles 32 and 96
+    bend_above = (SampleW+3)'(refs_in[64]) + (SampleW+3)'(refs_in[128])
+        - (SampleW+3)'({refs_in[96], 1'b0});
+    bend_left = (SampleW+3)'(refs_in[64]) + (SampleW+3)'(refs_in[0])
+        - (SampleW+3)'({refs_in[32], 1'b0});
+    if (bend_above < 0) bend_above = -bend_above;
+    if (bend_left < 0) bend_left = -bend_left;
+    limit = setup_in.bit_depth_10 ? (SampleW + 3)'(32) : (SampleW + 3)'(8);
+    strong_smooth = smooth && setup_in.strong_smooth && setup_in.log2_size == 3'd5
+        && bend_above < limit && bend_left < limit;
   end
 
-  always_ff @(posedge clk) begin
-    refs_smooth_q[0] <= refs_q[0];
-    refs_smooth_q[MaxRefs-1] <= refs_q[MaxRefs-1];
+  always_comb begin
+    refs_smooth[0] = refs_in[0];
+    refs_smooth[MaxRefs-1] = refs_in[MaxRefs-1];
     for (int i = 1; i < MaxRefs - 1; i++) begin
-      if (smooth && 8'(i) < last_ref) begin
-        refs_smooth_q[i] <= SampleW'((12'(refs_q[i-1]) + {1'b0, refs_q[i], 1'b0}
-                                      + 12'(refs_q[i+1]) + 12'd2) >> 2);
+      if (strong_smooth && i == 64) begin
+        refs_smooth[i] = refs_in[i];
+      end else if (strong_smooth && i < 64) begin
+        refs_smooth[i] = SampleW'((17'(i) * 17'(refs_in[64]) + 17'(64 - i) * 17'(refs_in[0])
+                                      + 17'd32) >> 6);
+      end else if (strong_smooth && i > 64) begin
+        refs_smooth[i] = SampleW'((17'(128 - i) * 17'(refs_in[64])
+                                      + 17'(i - 64) * 17'(refs_in[128]) + 17'd32) >> 6);
+      end else if (smooth && 8'(i) < last_ref) begin
+        refs_smooth[i] = SampleW'((12'(refs_in[i-1]) + {1'b0, refs_in[i], 1'b0}
+                                      + 12'(refs_in[i+1]) + 12'd2) >> 2);
       end else begin
-        refs_smooth_q[i] <= refs_q[i];
+        refs_smooth[i] = refs_in[i];
       end
     end
   end
 
-  // DC sums and edge neighbours, left(y) = refs[2N-1-y], above(x) = refs[2N+1+x]
-  localparam int unsigned GroupW = SampleW + 3;
-
-  logic [3:0][GroupW-1:0] group_sum;
-  logic [3:0][GroupW-1:0] group_sum_q;
-  sample_t [15:0] left_q;
-  sample_t [15:0] above_q;
+  // Left and above lines, left(y) = refs[2N-1-y] and above(x) = refs[2N+1+x]
+  sample_t [LineLen-1:0] left_q;
+  sample_t [LineLen-1:0] above_q;
+  sample_t corner_q;
 
   always_ff @(posedge clk) begin
-    for (int i = 0; i < 16; i++) begin
-      if (setup_q[1].log2_size == 3'd4) begin
-        left_q[i]  <= refs_smooth_q[31-i];
-        above_q[i] <= refs_smooth_q[33+i];
-      end else begin
-        left_q[i]  <= refs_smooth_q[15-i];
-        above_q[i] <= refs_smooth_q[17+i];
-      end
+    for (int i = 0; i < LineLen; i++) begin
+      left_q[i]  <= '0;
+      above_q[i] <= '0;
+      case (setup_in.log2_size)
+        3'd2: begin
+          if (i < 8) begin
+            left_q[i]  <= refs_smooth[7-i];
+            above_q[i] <= refs_smooth[9+i];
+          end
+        end
+        3'd3: begin
+          if (i < 16) begin
+            left_q[i]  <= refs_smooth[15-i];
+            above_q[i] <= refs_smooth[17+i];
+          end
+        end
+        3'd4: begin
+          if (i < 32) begin
+            left_q[i]  <= refs_smooth[31-i];
+            above_q[i] <= refs_smooth[33+i];
+          end
+        end
+        default: begin
+          left_q[i]  <= refs_smooth[63-i];
+          above_q[i] <= refs_smooth[65+i];
+        end
+      endcase
     end
-    group_sum_q <= group_sum;
+    case (setup_in.log2_size)
+      3'd2: corner_q <= refs_smooth[8];
+      3'd3: corner_q <= refs_smooth[16];
+      3'd4: corner_q <= refs_smooth[32];
+      default: corner_q <= refs_smooth[64];
+    endcase
   end
 
-  always_comb begin
-    group_sum = '0;
-    for (int i = 0; i < 8; i++) begin
-      if (setup_q[1].log2_size == 3'd4) begin
-        group_sum[0] = group_sum[0] + GroupW'(refs_smooth_q[16+i]);
-        group_sum[1] = group_sum[1] + GroupW'(refs_smooth_q[24+i]);
-        group_sum[2] = group_sum[2] + GroupW'(refs_smooth_q[33+i]);
-        group_sum[3] = group_sum[3] + GroupW'(refs_smooth_q[41+i]);
-      end else begin
-        group_sum[0] = group_sum[0] + GroupW'(refs_smooth_q[8+i]);
-        group_sum[2] = group_sum[2] + GroupW'(refs_smooth_q[17+i]);
-      end
-    end
-  end
+  // DC sum, from the references as given because DC is never smoothed
+  localparam int unsigned DcW = SampleW + 7;
 
-  // DC value
-  localparam int unsigned TotalW = SampleW + 6;
-
-  sample_t dc_q;
-  sample_t [15:0] left_d_q;
-  sample_t [15:0] above_d_q;
-
-  logic [TotalW-1:0] total;
-
-  assign total = TotalW'(group_sum_q[0]) + TotalW'(group_sum_q[1]) + TotalW'(group_sum_q[2])
-      + TotalW'(group_sum_q[3]) + (TotalW'(1) << setup_q[2].log2_size);
+  logic [DcW-1:0] dc_sum_q;
 
   always_ff @(posedge clk) begin
-    dc_q <= SampleW'(total >> (setup_q[2].log2_size + 3'd1));
-    left_d_q <= left_q;
-    above_d_q <= above_q;
+    logic [DcW-1:0] sum;
+    sum = DcW'(1) << setup_in.log2_size;
+    for (int i = 0; i < 32; i++) begin
+      case (setup_in.log2_size)
+        3'd2: if (i < 4) sum = sum + DcW'(refs_in[7-i]) + DcW'(refs_in[9+i]);
+        3'd3: if (i < 8) sum = sum + DcW'(refs_in[15-i]) + DcW'(refs_in[17+i]);
+        3'd4: if (i < 16) sum = sum + DcW'(refs_in[31-i]) + DcW'(refs_in[33+i]);
+        default: sum = sum + DcW'(refs_in[63-i]) + DcW'(refs_in[65+i]);
+      endcase
+    end
+    dc_sum_q <= sum;
   end
 
-  // Filtered first row and column, luma DC below 32x32
-  localparam int unsigned EdgeW = SampleW + 3;
+  // Angular reference of the mode, ext[i + ExtLow] = ref[i] for i = -32 .. 65
+  logic vertical;
+  sample_t [ExtLen-1:0] ext;
+  sample_t dc;
 
-  logic edge_filter;
-  sample_t corner;
-  sample_t [15:0] edge_top;
-  sample_t [15:0] edge_left;
+  assign vertical = setup_q[0].mode >= 6'd18;
+  assign dc = SampleW'(dc_sum_q >> (setup_q[0].log2_size + 3'd1));
 
   always_comb begin
-    logic [EdgeW-1:0] three_dc;
-    three_dc = EdgeW'(dc_q) + EdgeW'({dc_q, 1'b0});
-    edge_filter = (setup_q[3].comp == CompY) && (setup_q[3].mode == ModeDc)
-        && (setup_q[3].log2_size < 3'd5);
-    corner = SampleW'((EdgeW'(left_d_q[0]) + EdgeW'({dc_q, 1'b0}) + EdgeW'(above_d_q[0])
-                      + EdgeW'(2)) >> 2);
-    for (int i = 0; i < 16; i++) begin
-      edge_top[i]  = SampleW'((EdgeW'(above_d_q[i]) + three_dc + EdgeW'(2)) >> 2);
-      edge_left[i] = SampleW'((EdgeW'(left_d_q[i]) + three_dc + EdgeW'(2)) >> 2);
+    logic signed [13:0] inverse;
+    logic signed [20:0] product;
+    logic [12:0] side;
+    inverse = inv_angle(setup_q[0].mode);
+    for (int i = -int'(ExtLow); i < int'(ExtLen) - int'(ExtLow); i++) begin
+      product = 21'(i) * 21'(inverse) + 21'sd128;
+      side = 13'(product >>> 8);
+      if (side > 13'd64) side = 13'd64;
+      if (side == 13'd0) side = 13'd1;
+      if (i == 0) begin
+        ext[i+ExtLow] = corner_q;
+      end else if (i > 0) begin
+        ext[i+ExtLow] = (i <= 64) ? (vertical ? above_q[i-1] : left_q[i-1]) : '0;
+      end else begin
+        ext[i+ExtLow] = vertical ? left_q[side-13'd1] : above_q[side-13'd1];
+      end
     end
   end
 
   // Beat generator
+  typedef enum logic [1:0] {
+    KindPlanar,
+    KindDc,
+    KindAngular
+  } kind_e;
+
   logic active;
   logic [BeatIdxW-1:0] beat;
   logic [BeatIdxW-1:0] last_beat;
   ctx_t gen_ctx;
-  logic gen_bit_depth_10;
-  logic [2:0] gen_log2_size;
-  logic gen_chroma;
   logic gen_region;
-  logic [4:0] gen_row;
-  logic [2:0] gen_group;
-  logic gen_filter;
+  logic gen_bit_depth_10;
+  logic gen_dst;
+  logic [2:0] gen_log2_size;
+  comp_e gen_comp;
+  logic [3:0] gen_x4;
+  logic [3:0] gen_y4;
+  kind_e gen_kind;
+  logic gen_vertical;
+  logic signed [6:0] gen_angle;
+  logic gen_dc_filter;
+  logic gen_hor_filter;
+  logic gen_ver_filter;
   sample_t gen_dc;
   sample_t gen_corner;
-  sample_t [15:0] gen_top;
-  sample_t [15:0] gen_left;
+  sample_t [ExtLen-1:0] gen_ext;
+  sample_t [32:0] gen_left;
+  sample_t [32:0] gen_above;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       active <= 1'b0;
       beat   <= '0;
-    end else if (setup_q[3].valid) begin
+    end else if (setup_q[0].valid) begin
       active <= 1'b1;
       beat   <= '0;
     end else if (active) begin
@@ -217,75 +269,202 @@ module tpz_rdo_pred
   end
 
   always_ff @(posedge clk) begin
-    if (setup_q[3].valid) begin
-      last_beat <= (setup_q[3].log2_size == 3'd4) ? BeatIdxW'(15) : BeatIdxW'(3);
-      gen_ctx <= setup_q[3].ctx;
-      gen_bit_depth_10 <= setup_q[3].bit_depth_10;
-      gen_log2_size <= setup_q[3].log2_size;
-      gen_chroma <= setup_q[3].comp != CompY;
-      gen_region <= (setup_q[3].comp == CompY) ? setup_q[3].x4[3] : setup_q[3].comp == CompCr;
-      gen_row <= {setup_q[3].y4[2:0], 2'b00};
-      gen_group <= setup_q[3].x4[2:0];
-      gen_filter <= edge_filter;
-      gen_dc <= dc_q;
-      gen_corner <= corner;
-      gen_top <= edge_top;
-      gen_left <= edge_left;
+    if (setup_q[0].valid) begin
+      logic luma_edge;
+      luma_edge = setup_q[0].comp == CompY && setup_q[0].log2_size != 3'd5;
+      last_beat <= BeatIdxW'(block_beats(setup_q[0].log2_size) - 7'd1);
+      gen_ctx <= setup_q[0].ctx;
+      gen_region <= setup_q[0].region;
+      gen_bit_depth_10 <= setup_q[0].bit_depth_10;
+      gen_dst <= setup_q[0].comp == CompY && setup_q[0].log2_size == 3'd2;
+      gen_log2_size <= setup_q[0].log2_size;
+      gen_comp <= setup_q[0].comp;
+      gen_x4 <= setup_q[0].x4;
+      gen_y4 <= setup_q[0].y4;
+      if (setup_q[0].mode == ModePlanar) gen_kind <= KindPlanar;
+      else if (setup_q[0].mode == ModeDc) gen_kind <= KindDc;
+      else gen_kind <= KindAngular;
+      gen_vertical <= setup_q[0].mode >= 6'd18;
+      gen_angle <= pred_angle(setup_q[0].mode);
+      gen_dc_filter <= luma_edge && setup_q[0].mode == ModeDc;
+      gen_hor_filter <= luma_edge && setup_q[0].mode == ModeHor;
+      gen_ver_filter <= luma_edge && setup_q[0].mode == ModeVer;
+      gen_dc <= dc;
+      gen_corner <= corner_q;
+      gen_ext <= ext;
+      gen_left <= left_q[32:0];
+      gen_above <= above_q[32:0];
     end
   end
 
-  // Cache read of the current beat
+  // Original cache read of the current beat
   always_comb begin
+    logic [4:0] first_row;
+    logic [2:0] first_col4;
+    case (gen_log2_size)
+      3'd2: begin
+        first_row  = '0;
+        first_col4 = '0;
+      end
+      3'd3: begin
+        first_row  = 5'({beat[1:0], 1'b0});
+        first_col4 = '0;
+      end
+      3'd4: begin
+        first_row  = 5'(beat[3:0]);
+        first_col4 = '0;
+      end
+      default: begin
+        first_row  = beat[5:1];
+        first_col4 = {beat[0], 2'b00};
+      end
+    endcase
     cache_req.valid = active;
-    cache_req.chroma = gen_chroma;
     cache_req.region = gen_region;
-    cache_req.row = (gen_log2_size == 3'd4) ? gen_row + 5'(beat) : gen_row + {beat[3:0], 1'b0};
-    cache_req.group = gen_group;
+    cache_req.comp = gen_comp;
+    cache_req.row = {gen_y4, 2'b00} + 6'(first_row);
+    cache_req.col4 = gen_x4 + 4'(first_col4);
     cache_req.log2_size = gen_log2_size;
   end
 
-  assign read_done = active && (beat == last_beat);
-  assign read_done_chroma = gen_chroma;
-  assign read_done_region = gen_region;
+  // Reference samples of every position in the beat. The next job may load the
+  // generator while this beat is still in the second stage, so everything that
+  // stage needs is picked and registered here.
+  typedef struct packed {
+    kind_e kind;
+    logic [2:0] log2_size;
+    logic bit_depth_10;
+    logic dc_filter;
+    logic hor_filter;
+    logic ver_filter;
+    sample_t dc;
+    sample_t corner;
+    sample_t left_first;
+    sample_t above_first;
+    sample_t left_end;
+    sample_t above_end;
+  } beat_job_t;
 
-  // DC prediction of the current beat
+  beat_job_t job_q;
+  logic [BeatElems-1:0][4:0] x_q;
+  logic [BeatElems-1:0][4:0] y_q;
+  sample_t [BeatElems-1:0] near_q;
+  sample_t [BeatElems-1:0] far_q;
+  sample_t [BeatElems-1:0] left_q2;
+  sample_t [BeatElems-1:0] above_q2;
+  logic [BeatElems-1:0][4:0] frac_q;
+  beat_t tag_q;
+
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < BeatElems; e++) begin
+      logic [9:0] pos;
+      logic [5:0] along;
+      logic [4:0] across;
+      logic signed [12:0] projection;
+      logic [ExtIdxW-1:0] idx;
+      pos = row_beat_pos(gen_log2_size, beat, e);
+      x_q[e] <= pos[4:0];
+      y_q[e] <= pos[9:5];
+      along = gen_vertical ? 6'(pos[9:5]) + 6'd1 : 6'(pos[4:0]) + 6'd1;
+      across = gen_vertical ? pos[4:0] : pos[9:5];
+      projection = 13'(signed'({1'b0, along})) * 13'(gen_angle);
+      idx = ExtIdxW'(13'(projection >>> 5) + 13'(across) + 13'd1 + 13'(ExtLow));
+      near_q[e] <= gen_ext[idx];
+      far_q[e] <= gen_ext[idx+ExtIdxW'(1)];
+      frac_q[e] <= projection[4:0];
+      left_q2[e] <= gen_left[pos[9:5]];
+      above_q2[e] <= gen_above[pos[4:0]];
+    end
+    job_q.kind <= gen_kind;
+    job_q.log2_size <= gen_log2_size;
+    job_q.bit_depth_10 <= gen_bit_depth_10;
+    job_q.dc_filter <= gen_dc_filter;
+    job_q.hor_filter <= gen_hor_filter;
+    job_q.ver_filter <= gen_ver_filter;
+    job_q.dc <= gen_dc;
+    job_q.corner <= gen_corner;
+    job_q.left_first <= gen_left[0];
+    job_q.above_first <= gen_above[0];
+    job_q.left_end <= gen_left[6'd1<<gen_log2_size];
+    job_q.above_end <= gen_above[6'd1<<gen_log2_size];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tag_q <= '0;
+    end else begin
+      tag_q.valid <= active;
+      tag_q.first <= beat == '0;
+      tag_q.last <= beat == last_beat;
+      tag_q.index <= beat;
+      tag_q.log2_size <= gen_log2_size;
+      tag_q.bit_depth_10 <= gen_bit_depth_10;
+      tag_q.dst <= gen_dst;
+      tag_q.ctx <= gen_ctx;
+    end
+  end
+
+  // Prediction of the beat
+  localparam int unsigned WideW = SampleW + 8;
+
   sample_t [BeatElems-1:0] pred;
 
   always_comb begin
     for (int e = 0; e < BeatElems; e++) begin
-      int unsigned x;
-      int unsigned y;
-      if (gen_log2_size == 3'd4) begin
-        x = e;
-        y = int'(beat);
-      end else begin
-        x = e % 8;
-        y = 2 * int'(beat) + e / 8;
-      end
-      if (gen_filter && x == 0 && y == 0) pred[e] = gen_corner;
-      else if (gen_filter && y == 0) pred[e] = gen_top[x];
-      else if (gen_filter && x == 0) pred[e] = gen_left[y];
-      else pred[e] = gen_dc;
+      logic [WideW-1:0] size;
+      logic [WideW-1:0] sum;
+      logic [WideW-1:0] three_dc;
+      logic signed [WideW-1:0] edge_value;
+      logic signed [SampleW+1:0] delta;
+      size = WideW'(1) << job_q.log2_size;
+      sum = '0;
+      delta = '0;
+      edge_value = '0;
+      three_dc = WideW'(job_q.dc) + WideW'({job_q.dc, 1'b0});
+      pred[e] = job_q.dc;
+      case (job_q.kind)
+        KindPlanar: begin
+          sum = (size - WideW'(1) - WideW'(x_q[e])) * WideW'(left_q2[e])
+              + (WideW'(x_q[e]) + WideW'(1)) * WideW'(job_q.above_end)
+              + (size - WideW'(1) - WideW'(y_q[e])) * WideW'(above_q2[e])
+              + (WideW'(y_q[e]) + WideW'(1)) * WideW'(job_q.left_end) + size;
+          pred[e] = SampleW'(sum >> (job_q.log2_size + 3'd1));
+        end
+        KindDc: begin
+          if (job_q.dc_filter && x_q[e] == '0 && y_q[e] == '0) begin
+            pred[e] = SampleW'((WideW'(left_q2[e]) + WideW'({job_q.dc, 1'b0})
+                               + WideW'(above_q2[e]) + WideW'(2)) >> 2);
+          end else if (job_q.dc_filter && y_q[e] == '0) begin
+            pred[e] = SampleW'((WideW'(above_q2[e]) + three_dc + WideW'(2)) >> 2);
+          end else if (job_q.dc_filter && x_q[e] == '0) begin
+            pred[e] = SampleW'((WideW'(left_q2[e]) + three_dc + WideW'(2)) >> 2);
+          end
+        end
+        default: begin
+          sum = WideW'(6'd32 - 6'(frac_q[e])) * WideW'(near_q[e])
+              + WideW'(frac_q[e]) * WideW'(far_q[e]) + WideW'(16);
+          pred[e] = SampleW'(sum >> 5);
+          if (job_q.ver_filter && x_q[e] == '0) begin
+            delta = signed'({2'b00, left_q2[e]}) - signed'({2'b00, job_q.corner});
+            edge_value = signed'(WideW'(job_q.above_first)) + WideW'(delta >>> 1);
+            pred[e] = clip_sample(20'(edge_value), job_q.bit_depth_10);
+          end
+          if (job_q.hor_filter && y_q[e] == '0) begin
+            delta = signed'({2'b00, above_q2[e]}) - signed'({2'b00, job_q.corner});
+            edge_value = signed'(WideW'(job_q.left_first)) + WideW'(delta >>> 1);
+            pred[e] = clip_sample(20'(edge_value), job_q.bit_depth_10);
+          end
+        end
+      endcase
     end
   end
 
-  beat_t beat_q;
-
+  // Original samples arrive with the positions, one cycle after the read
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      beat_q <= '0;
-    end else begin
-      beat_q.valid <= active;
-      beat_q.first <= beat == '0;
-      beat_q.last <= beat == last_beat;
-      beat_q.index <= beat;
-      beat_q.log2_size <= gen_log2_size;
-      beat_q.bit_depth_10 <= gen_bit_depth_10;
-      beat_q.ctx <= gen_ctx;
-    end
+    if (!rst_n) beat_out <= '0;
+    else beat_out <= tag_q;
     pred_out <= pred;
+    orig_out <= cache_data;
   end
-
-  assign beat_out = beat_q;
 
 endmodule

@@ -1,7 +1,6 @@
 // Reconstruction of a beat, its squared error against the original and the edge
 // samples handed back to the tree. The SSE and the edges of a job are reported
-// once, after its last beat. Edges are collected in two buffers by job parity
-// because the next job starts writing before the report of the current one.
+// once, three cycles after its last beat.
 module tpz_rdo_recon
   import tpz_pkg::*;
   import tpz_rdo_pkg::*;
@@ -21,38 +20,28 @@ module tpz_rdo_recon
     output logic    [         31:0][SampleW-1:0] right
 );
 
-  localparam int unsigned Stages = 5;
+  localparam int unsigned Stages = 4;
+  localparam int unsigned EdgeStages = 3;
   localparam int unsigned SquareW = 20;
-  localparam int unsigned QuadW = 22;
   localparam int unsigned BeatSseW = 24;
 
   typedef logic signed [SampleW:0] diff_t;
 
   beat_t beat_q[Stages];
-  logic parity_q[Stages];
-  logic parity;
 
   sample_t [BeatElems-1:0] recon_q;
   sample_t [BeatElems-1:0] orig_q;
   logic [BeatElems-1:0][SquareW-1:0] square_q;
-  logic [3:0][QuadW-1:0] quad_q;
   logic [BeatSseW-1:0] beat_sse_q;
   logic [SseW-1:0] block_sse_q;
-  logic [1:0][31:0][SampleW-1:0] bottom_q;
-  logic [1:0][31:0][SampleW-1:0] right_q;
 
-  // Tag pipeline and job parity
+  // Tag pipeline
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int stage = 0; stage < Stages; stage++) beat_q[stage] <= '0;
-      for (int stage = 0; stage < Stages; stage++) parity_q[stage] <= 1'b0;
-      parity <= 1'b0;
     end else begin
       beat_q[0] <= beat_in;
       for (int stage = 1; stage < Stages; stage++) beat_q[stage] <= beat_q[stage-1];
-      if (beat_in.valid && beat_in.first) parity <= ~parity;
-      parity_q[0] <= (beat_in.valid && beat_in.first) ? ~parity : parity;
-      for (int stage = 1; stage < Stages; stage++) parity_q[stage] <= parity_q[stage-1];
     end
   end
 
@@ -68,23 +57,49 @@ module tpz_rdo_recon
   assign beat_out  = beat_q[0];
   assign recon_out = recon_q;
 
-  // Edges of the block
+  // Edges of the block, gathered over its beats and then carried down a short
+  // pipeline, because 4x4 jobs end every cycle and report three cycles later
+  logic [31:0][SampleW-1:0] right_acc;
+  logic [31:0][SampleW-1:0] bottom_acc;
+  logic [31:0][SampleW-1:0] right_next;
+  logic [31:0][SampleW-1:0] bottom_next;
+  logic [EdgeStages-1:0][31:0][SampleW-1:0] right_pipe;
+  logic [EdgeStages-1:0][31:0][SampleW-1:0] bottom_pipe;
+
+  always_comb begin
+    right_next  = beat_q[0].first ? '0 : right_acc;
+    bottom_next = beat_q[0].first ? '0 : bottom_acc;
+    case (beat_q[0].log2_size)
+      3'd2: begin
+        for (int y = 0; y < 4; y++) right_next[y] = recon_q[4*y+3];
+        for (int x = 0; x < 4; x++) bottom_next[x] = recon_q[12+x];
+      end
+      3'd3: begin
+        right_next[{beat_q[0].index[3:0], 1'b0}] = recon_q[7];
+        right_next[{beat_q[0].index[3:0], 1'b1}] = recon_q[15];
+        for (int x = 0; x < 8; x++) bottom_next[x] = recon_q[8+x];
+      end
+      3'd4: begin
+        right_next[beat_q[0].index[4:0]] = recon_q[15];
+        for (int x = 0; x < 16; x++) bottom_next[x] = recon_q[x];
+      end
+      default: begin
+        if (beat_q[0].index[0]) right_next[beat_q[0].index[5:1]] = recon_q[15];
+        for (int x = 0; x < 16; x++) bottom_next[{beat_q[0].index[0], 4'(x)}] = recon_q[x];
+      end
+    endcase
+  end
+
   always_ff @(posedge clk) begin
     if (beat_q[0].valid) begin
-      if (beat_q[0].first) right_q[parity_q[0]] <= '0;
-      if (beat_q[0].log2_size == 3'd4) begin
-        right_q[parity_q[0]][beat_q[0].index] <= recon_q[15];
-      end else begin
-        right_q[parity_q[0]][{beat_q[0].index, 1'b0}] <= recon_q[7];
-        right_q[parity_q[0]][{beat_q[0].index, 1'b1}] <= recon_q[15];
-      end
-      if (beat_q[0].last) begin
-        bottom_q[parity_q[0]] <= '0;
-        for (int x = 0; x < 16; x++) begin
-          if (beat_q[0].log2_size == 3'd4) bottom_q[parity_q[0]][x] <= recon_q[x];
-          else if (x < 8) bottom_q[parity_q[0]][x] <= recon_q[8+x];
-        end
-      end
+      right_acc  <= right_next;
+      bottom_acc <= bottom_next;
+    end
+    right_pipe[0]  <= right_next;
+    bottom_pipe[0] <= bottom_next;
+    for (int stage = 1; stage < EdgeStages; stage++) begin
+      right_pipe[stage]  <= right_pipe[stage-1];
+      bottom_pipe[stage] <= bottom_pipe[stage-1];
     end
   end
 
@@ -102,28 +117,23 @@ module tpz_rdo_recon
   end
 
   always_ff @(posedge clk) begin
-    for (int quad = 0; quad < 4; quad++) begin
-      quad_q[quad] <= QuadW'(square_q[4*quad]) + QuadW'(square_q[4*quad+1])
-          + QuadW'(square_q[4*quad+2]) + QuadW'(square_q[4*quad+3]);
-    end
-    beat_sse_q <= BeatSseW'(quad_q[0]) + BeatSseW'(quad_q[1]) + BeatSseW'(quad_q[2])
-        + BeatSseW'(quad_q[3]);
+    logic [BeatSseW-1:0] beat_sum;
+    beat_sum = '0;
+    for (int e = 0; e < BeatElems; e++) beat_sum = beat_sum + BeatSseW'(square_q[e]);
+    beat_sse_q <= beat_sum;
   end
 
   // Sum over the block
   always_ff @(posedge clk) begin
-    if (beat_q[3].first) block_sse_q <= SseW'(beat_sse_q);
+    if (beat_q[2].first) block_sse_q <= SseW'(beat_sse_q);
     else block_sse_q <= block_sse_q + SseW'(beat_sse_q);
   end
 
   // Report
-  always_ff @(posedge clk) begin
-    if (!rst_n) done <= 1'b0;
-    else done <= beat_q[4].valid && beat_q[4].last;
-    done_ctx <= beat_q[4].ctx;
-    sse <= block_sse_q;
-    bottom <= bottom_q[parity_q[4]];
-    right <= right_q[parity_q[4]];
-  end
+  assign done = beat_q[Stages-1].valid && beat_q[Stages-1].last;
+  assign done_ctx = beat_q[Stages-1].ctx;
+  assign sse = block_sse_q;
+  assign bottom = bottom_pipe[EdgeStages-1];
+  assign right = right_pipe[EdgeStages-1];
 
 endmodule

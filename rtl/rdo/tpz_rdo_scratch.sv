@@ -1,0 +1,312 @@
+// The lane's two scratch buffers and its commit port. Levels come in column
+// beats and samples in row beats, and we gather each until it completes a group
+// of 4x4 block words, written in one cycle. Word (bx, by) sits in bank
+// (bx + by) mod 8, so a group along a row or down a column never shares a bank.
+module tpz_rdo_scratch
+  import tpz_pkg::*;
+  import tpz_rdo_pkg::*;
+(
+    input logic                              clk,
+    input logic                              rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The lane looks up the job's place by the tag's context
+    input beat_t                             level_beat,
+    input place_t                            level_place,
+    input coef_t             [BeatElems-1:0] level_in,
+    input beat_t                             recon_beat,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input place_t                            recon_place,
+    input sample_t           [BeatElems-1:0] recon_in,
+          tpz_commit_if.sink                 commit,
+          tpz_fs_wr_if.lane                  fs_wr
+);
+
+  // Address of a block word in a buffer. Bank (bx + by) mod 8 holds 32 luma
+  // words and 8 of each chroma component per buffer, so bx[3] and by name the
+  // word within its bank.
+  function automatic logic [ScratchAddrW-1:0] word_addr(input logic buf_sel, input comp_e comp,
+                                                        input logic bx_high, input logic [3:0] by);
+    logic [5:0] local_addr;
+    case (comp)
+      CompY:   local_addr = {1'b0, by, bx_high};
+      CompCb:  local_addr = 6'd32 + 6'(by[2:0]);
+      default: local_addr = 6'd40 + 6'(by[2:0]);
+    endcase
+    return buf_sel ? ScratchAddrW'(local_addr) + ScratchAddrW'(ScratchBufWords)
+                   : ScratchAddrW'(local_addr);
+  endfunction
+
+  // A group of up to eight words, running along bx or along by
+  typedef struct packed {
+    logic valid;
+    logic [3:0] count;
+    place_t place;
+    logic [3:0] bx;
+    logic [3:0] by;
+  } group_t;
+
+  // Groups of a beat: the words it completes, if it is the last beat of a group
+  function automatic group_t beat_group(input logic valid, input logic [BeatIdxW-1:0] index,
+                                        input logic [2:0] log2_size, input place_t job_place,
+                                        input logic along_y);
+    group_t group;
+    logic [3:0] step;
+    group.valid = 1'b0;
+    group.place = job_place;
+    step = '0;
+    case (log2_size)
+      3'd2: begin
+        group.valid = valid;
+        group.count = 4'd1;
+      end
+      3'd3: begin
+        group.valid = valid && index[0];
+        group.count = 4'd2;
+        step = 4'(index[1]);
+      end
+      3'd4: begin
+        group.valid = valid && index[1:0] == 2'd3;
+        group.count = 4'd4;
+        step = 4'(index[3:2]);
+      end
+      default: begin
+        group.valid = valid && index[2:0] == 3'd7;
+        group.count = 4'd8;
+        step = 4'(index[5:3]);
+      end
+    endcase
+    group.bx = along_y ? job_place.x4 + step : job_place.x4;
+    group.by = along_y ? job_place.y4 : job_place.y4 + step;
+    return group;
+  endfunction
+
+  // Level gathering: column (u mod 4) and row v of the current group
+  coef_t [3:0][31:0] level_hold;
+  group_t level_group_q;
+
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < BeatElems; e++) begin
+      logic [1:0] u;
+      logic [4:0] v;
+      case (level_beat.log2_size)
+        3'd2: begin
+          u = 2'(e / 4);
+          v = 5'(e % 4);
+        end
+        3'd3: begin
+          u = {level_beat.index[0], 1'(e / 8)};
+          v = 5'(e % 8);
+        end
+        3'd4: begin
+          u = level_beat.index[1:0];
+          v = 5'(e);
+        end
+        default: begin
+          u = level_beat.index[2:1];
+          v = {e[3:0], level_beat.index[0]};
+        end
+      endcase
+      if (level_beat.valid) level_hold[u][v] <= level_in[e];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) level_group_q <= '0;
+    else begin
+      level_group_q <=
+          beat_group(level_beat.valid, level_beat.index, level_beat.log2_size, level_place, 1'b1);
+    end
+  end
+
+  // Sample gathering: row (y mod 4) and column x of the current group
+  sample_t [3:0][31:0] recon_hold;
+  group_t recon_group_q;
+
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < BeatElems; e++) begin
+      logic [1:0] y;
+      logic [4:0] x;
+      case (recon_beat.log2_size)
+        3'd2: begin
+          y = 2'(e / 4);
+          x = 5'(e % 4);
+        end
+        3'd3: begin
+          y = {recon_beat.index[0], 1'(e / 8)};
+          x = 5'(e % 8);
+        end
+        3'd4: begin
+          y = recon_beat.index[1:0];
+          x = 5'(e);
+        end
+        default: begin
+          y = recon_beat.index[2:1];
+          x = {recon_beat.index[0], e[3:0]};
+        end
+      endcase
+      if (recon_beat.valid) recon_hold[y][x] <= recon_in[e];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) recon_group_q <= '0;
+    else begin
+      recon_group_q <=
+          beat_group(recon_beat.valid, recon_beat.index, recon_beat.log2_size, recon_place, 1'b0);
+    end
+  end
+
+  // Group words to banks
+  logic [ScratchBanks-1:0] level_wr_en;
+  logic [ScratchBanks-1:0][ScratchAddrW-1:0] level_wr_addr;
+  logic [ScratchBanks-1:0][BlkLevelW-1:0] level_wr_data;
+  logic [ScratchBanks-1:0] recon_wr_en;
+  logic [ScratchBanks-1:0][ScratchAddrW-1:0] recon_wr_addr;
+  logic [ScratchBanks-1:0][BlkReconW-1:0] recon_wr_data;
+
+  always_comb begin
+    for (int k = 0; k < ScratchBanks; k++) begin
+      logic [2:0] j;
+      logic bx_high;
+      logic [3:0] by;
+      coef_t [BlkSamples-1:0] level_word;
+      sample_t [BlkSamples-1:0] recon_word;
+
+      j = 3'(k) - 3'(level_group_q.bx + level_group_q.by);
+      bx_high = level_group_q.bx[3];
+      by = level_group_q.by + 4'(j);
+      for (int r = 0; r < 4; r++) begin
+        for (int q = 0; q < 4; q++) level_word[4*r+q] = level_hold[q][{j, 2'(r)}];
+      end
+      level_wr_en[k] = level_group_q.valid && 4'(j) < level_group_q.count;
+      level_wr_addr[k] =
+          word_addr(level_group_q.place.buf_sel, level_group_q.place.comp, bx_high, by);
+      level_wr_data[k] = level_word;
+
+      j = 3'(k) - 3'(recon_group_q.bx + recon_group_q.by);
+      bx_high = 1'((recon_group_q.bx + 4'(j)) >> 3);
+      by = recon_group_q.by;
+      for (int r = 0; r < 4; r++) begin
+        for (int q = 0; q < 4; q++) recon_word[4*r+q] = recon_hold[r][{j, 2'(q)}];
+      end
+      recon_wr_en[k] = recon_group_q.valid && 4'(j) < recon_group_q.count;
+      recon_wr_addr[k] =
+          word_addr(recon_group_q.place.buf_sel, recon_group_q.place.comp, bx_high, by);
+      recon_wr_data[k] = recon_word;
+    end
+  end
+
+  // Commit sequencer
+  logic busy;
+  logic active_scratch;
+  comp_e active_comp;
+  logic [3:0] active_x4;
+  logic [3:0] active_y4;
+  logic active_half;
+  logic [7:0] word;
+  logic [7:0] last_word;
+  logic [2:0] side_log2;
+  logic [3:0] read_bx;
+  logic [3:0] read_by;
+  logic [2:0] read_bank;
+  logic read_en;
+
+  assign commit.ready = !busy;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      busy <= 1'b0;
+      word <= '0;
+    end else if (commit.valid && commit.ready) begin
+      busy <= 1'b1;
+      word <= '0;
+    end else if (busy) begin
+      busy <= word != last_word;
+      word <= word + 8'd1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (commit.valid && commit.ready) begin
+      active_scratch <= commit.commit.scratch;
+      active_comp <= commit.commit.comp;
+      active_x4 <= commit.commit.x4;
+      active_y4 <= commit.commit.y4;
+      active_half <= commit.commit.fs_half;
+      side_log2 <= commit.commit.log2_size - 3'd2;
+      last_word <= 8'((1 << (2 * (commit.commit.log2_size - 3'd2))) - 1);
+    end
+  end
+
+  always_comb begin
+    logic [3:0] column;
+    logic [3:0] row;
+    column = word[3:0] & ((4'd1 << side_log2) - 4'd1);
+    row = 4'(word >> side_log2);
+    read_bx = active_x4 + column;
+    read_by = active_y4 + row;
+    read_bank = 3'(read_bx + read_by);
+    read_en = busy;
+  end
+
+  // Banks
+  logic [ScratchBanks-1:0][BlkLevelW-1:0] level_rd_data;
+  logic [ScratchBanks-1:0][BlkReconW-1:0] recon_rd_data;
+  logic [ScratchAddrW-1:0] read_addr;
+
+  assign read_addr = word_addr(active_scratch, active_comp, read_bx[3], read_by);
+
+  for (genvar k = 0; k < ScratchBanks; k++) begin : g_bank
+    tpz_ram_1r1w #(
+        .Depth(ScratchDepth),
+        .Width(BlkLevelW)
+    ) u_levels (
+        .clk    (clk),
+        .wr_en  (level_wr_en[k]),
+        .wr_addr(level_wr_addr[k]),
+        .wr_data(level_wr_data[k]),
+        .rd_en  (read_en && read_bank == 3'(k)),
+        .rd_addr(read_addr),
+        .rd_data(level_rd_data[k])
+    );
+
+    tpz_ram_1r1w #(
+        .Depth(ScratchDepth),
+        .Width(BlkReconW)
+    ) u_recon (
+        .clk    (clk),
+        .wr_en  (recon_wr_en[k]),
+        .wr_addr(recon_wr_addr[k]),
+        .wr_data(recon_wr_data[k]),
+        .rd_en  (read_en && read_bank == 3'(k)),
+        .rd_addr(read_addr),
+        .rd_data(recon_rd_data[k])
+    );
+  end
+
+  // Final store write, one cycle after the read
+  logic [2:0] read_bank_q;
+  logic [FsAddrW-1:0] fs_addr_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fs_wr.en <= 1'b0;
+      commit.done <= 1'b0;
+    end else begin
+      fs_wr.en <= read_en;
+      commit.done <= read_en && word == last_word;
+    end
+    read_bank_q <= read_bank;
+    fs_wr.half  <= active_half;
+    case (active_comp)
+      CompY:   fs_addr_q <= FsAddrW'({read_by, read_bx});
+      CompCb:  fs_addr_q <= FsAddrW'(FsCbBase) + FsAddrW'({read_by[2:0], read_bx[2:0]});
+      default: fs_addr_q <= FsAddrW'(FsCrBase) + FsAddrW'({read_by[2:0], read_bx[2:0]});
+    endcase
+  end
+
+  assign fs_wr.addr   = fs_addr_q;
+  assign fs_wr.recon  = recon_rd_data[read_bank_q];
+  assign fs_wr.levels = level_rd_data[read_bank_q];
+
+endmodule

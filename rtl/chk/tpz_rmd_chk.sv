@@ -1,8 +1,10 @@
 // Assertions for tpz_rmd
 module tpz_rmd_chk
   import tpz_pkg::*;
+  import tpz_rmd_pkg::*;
 #(
-    parameter int unsigned CtuBudget = 2900
+    // Longest CTU at the largest settings (all five depths, ten candidates) with margin
+    parameter int unsigned CtuBound = 16000
 ) (
     input logic clk,
     input logic rst_n,
@@ -26,9 +28,26 @@ module tpz_rmd_chk
     input logic              cand_release,
     input logic [PuIdxW-1:0] cand_pu,
 
-    input logic       store_wr_en,
-    input logic       wr_half,
-    input logic [1:0] half_busy
+    input logic               store_wr_en,
+    input logic  [PuIdxW-1:0] store_wr_pu,
+    input cand_t              store_wr_entry,
+    input logic               wr_half,
+    input logic  [       1:0] half_busy,
+
+    input logic ctx_valid,
+    input logic ctx_take,
+
+    input logic pred_valid,
+    // Only the mode, beat, size and third of a candidate are checked here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cand_tag_t pred_tag,
+    input logic orig_wr_en,
+    input logic [BeatW+1:0] orig_wr_addr,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    input logic       satd_fast,
+    input logic       satd_slow,
+    input logic [5:0] totals_count
 );
 
   // Handshakes
@@ -53,12 +72,66 @@ module tpz_rmd_chk
   a_out_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({out_valid, in_ready, src_en}));
 
+  a_ctx_take_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) ctx_take |-> ctx_valid);
+
   // Read ports
   a_src_range :
   assert property (@(posedge clk) disable iff (!rst_n) src_en |-> src_addr < SrcAddrW'(SrcWords));
 
   a_cand_range :
   assert property (@(posedge clk) disable iff (!rst_n) cand_en |-> cand_pu < PuIdxW'(NumPus));
+
+  // Candidates sent to the predictor
+  a_issue_mode :
+  assert property (@(posedge clk) disable iff (!rst_n) pred_valid |-> pred_tag.mode < 6'(NumModes));
+
+  a_issue_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) pred_valid |-> 6'(pred_tag.beat) < beats_of(
+      pred_tag.log2_size
+  ));
+
+  // The gather must never write the original beats of the block being scored
+  a_orig_halves :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pred_valid && orig_wr_en |-> orig_wr_addr[BeatW+1:BeatW] != pred_tag.third);
+
+  // 4x4 results overtake larger ones, so the two SATD outputs must never meet
+  a_satd_one_path :
+  assert property (@(posedge clk) disable iff (!rst_n) !(satd_fast && satd_slow));
+
+  // Two PUs of at most ten candidates fit the queue of totals
+  a_totals_room :
+  assert property (@(posedge clk) disable iff (!rst_n) totals_count <= 6'(2 * MaxRmdCands));
+
+  // Candidate store entries
+  a_store_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    store_wr_en |-> store_wr_pu < PuIdxW'(NumPus));
+
+  a_store_count :
+  assert property (@(posedge clk) disable iff (!rst_n) store_wr_en |-> store_wr_entry.count != '0);
+
+  a_store_modes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    store_wr_en |-> store_wr_entry.mode[0] < 6'(NumModes)
+        && (store_wr_entry.count < 2'd2 || (store_wr_entry.mode[1] < 6'(NumModes)
+            && store_wr_entry.mode[1] != store_wr_entry.mode[0]))
+        && (store_wr_entry.count < 2'd3 || (store_wr_entry.mode[2] < 6'(NumModes)
+            && store_wr_entry.mode[2] != store_wr_entry.mode[0]
+            && store_wr_entry.mode[2] != store_wr_entry.mode[1])));
+
+  // PUs are written once per CTU, and only PUs of depths 0 to 3 have children
+  logic [NumPus-1:0] written;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) written <= '0;
+    else if (in_valid && in_ready) written <= '0;
+    else if (store_wr_en) written[store_wr_pu] <= 1'b1;
+  end
+
+  a_store_once :
+  assert property (@(posedge clk) disable iff (!rst_n) store_wr_en |-> !written[store_wr_pu]);
 
   // Candidate store halves
   a_write_own_half :
@@ -73,7 +146,7 @@ module tpz_rmd_chk
   a_read_handed_half :
   assert property (@(posedge clk) disable iff (!rst_n) cand_en |-> half_busy[cand_half]);
 
-  // Cycle budget from accept to handover
+  // Progress: accept to handover within the bound of the largest settings
   logic busy;
   logic [15:0] cycles;
 
@@ -91,7 +164,7 @@ module tpz_rmd_chk
     end
   end
 
-  a_budget :
-  assert property (@(posedge clk) disable iff (!rst_n) busy |-> cycles < 16'(CtuBudget));
+  a_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) busy |-> cycles < 16'(CtuBound));
 
 endmodule

@@ -1,231 +1,353 @@
-// Rough-search reference preparation and predictor, one block row per beat
+// 35-mode luma predictor of the rough search, one 32-sample beat per cycle
 //
-// A prepare request substitutes the gathered references, applies the
-// smoothing filter the mode asks for and derives the DC value and the
-// filtered DC edges. Row beats then carry up to 32 original samples of one
-// block row, and the unit returns the residual of that row against the
-// prediction, zero past the block width.
+// A beat holds 32 consecutive samples of the block in raster order, so a 32x32
+// block takes one row per beat, and a 4x4 beat holds the block twice with two
+// modes. The first stage picks the plain or smoothed references and builds the
+// projected reference line, mirrored for horizontal modes so that both
+// directions index it the same way. Each lane then fetches its line samples or
+// its planar and DC terms, and the last stage subtracts the prediction from
+// the original beat.
 module tpz_rmd_pred
   import tpz_pkg::*;
-#(
-    localparam int unsigned ResidW = SampleW + 1,
-    localparam int unsigned RowW   = SrcWordSamples
-) (
+  import tpz_rmd_pkg::*;
+(
     input logic clk,
     input logic rst_n,
 
-    input  logic                             prep_start,
-    input  logic  [MaxRefs-1:0][SampleW-1:0] prep_refs,
-    input  logic  [MaxRefs-1:0]              prep_avail,
-    input  logic  [        2:0]              prep_log2_size,
-    input  mode_t                            prep_mode,
-    input  logic                             prep_bit_depth_10,
-    output logic                             prep_busy,
-    output logic                             prep_done,
+    input logic      in_valid,
+    input cand_tag_t in_tag,
+    input cref_t     plain,
+    input cref_t     smooth,
+    input sample_t   dc,
+    input logic      bit_depth_10,
 
-    input  logic                                row_valid,
-    input  logic        [     4:0]              row_index,
-    input  logic        [     4:0]              row_offset,
-    input  logic                                row_last,
-    input  logic        [RowW-1:0][SampleW-1:0] row_samples,
-    output logic                                res_valid,
-    output logic        [     4:0]              res_index,
-    output logic                                res_last,
-    output logic signed [RowW-1:0][ ResidW-1:0] res_row
+    output logic                      orig_rd_en,
+    output logic          [BeatW+1:0] orig_rd_addr,
+    input  beat_samples_t             orig_rd_data,
+
+    output logic        res_valid,
+    output cand_tag_t   res_tag,
+    output beat_resid_t res
 );
 
-  localparam int unsigned PrepStages = 6;
-  localparam int unsigned SumW = 16;
-  localparam int unsigned SideMax = 64;
+  localparam int unsigned PosW = 8;
+  localparam int unsigned PlanarW = SampleW + 8;
+  localparam int unsigned EdgeW = SampleW + 3;
 
-  // Prepare sequencing
-  logic [PrepStages-1:0] prep_pipe;
+  localparam int Angle[35] = '{
+      0,
+      0,
+      32,
+      26,
+      21,
+      17,
+      13,
+      9,
+      5,
+      2,
+      0,
+      -2,
+      -5,
+      -9,
+      -13,
+      -17,
+      -21,
+      -26,
+      -32,
+      -26,
+      -21,
+      -17,
+      -13,
+      -9,
+      -5,
+      -2,
+      0,
+      2,
+      5,
+      9,
+      13,
+      17,
+      21,
+      26,
+      32
+  };
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) prep_pipe <= '0;
-    else prep_pipe <= {prep_pipe[PrepStages-2:0], prep_start};
-  end
+  // Magnitude of invAngle for modes 11 to 25
+  localparam int InvAngle[15] = '{
+      4096,
+      1638,
+      910,
+      630,
+      482,
+      390,
+      315,
+      256,
+      315,
+      390,
+      482,
+      630,
+      910,
+      1638,
+      4096
+  };
 
-  assign prep_busy = |prep_pipe;
-  assign prep_done = prep_pipe[PrepStages-1];
+  typedef enum logic [1:0] {
+    KindAngular,
+    KindPlanar,
+    KindDc
+  } kind_e;
 
-  // Stage 1: request
-  logic [MaxRefs-1:0][SampleW-1:0] raw_refs;
-  logic [MaxRefs-1:0] raw_avail;
-  logic [2:0] log2_size;
+  // Stage 1: reference selection, line and lane positions
   mode_t mode;
-  logic bit_depth_10;
-
-  always_ff @(posedge clk) begin
-    if (prep_start) begin
-      raw_refs <= prep_refs;
-      raw_avail <= prep_avail;
-      log2_size <= prep_log2_size;
-      mode <= prep_mode;
-      bit_depth_10 <= prep_bit_depth_10;
-    end
-  end
-
-  // Stage 2: substitution
-  logic [MaxRefs-1:0][SampleW-1:0] subst_comb;
-  logic [MaxRefs-1:0][SampleW-1:0] subst_refs;
-
-  tpz_ref_subst u_subst (
-      .refs_in     (raw_refs),
-      .avail_in    (raw_avail),
-      .log2_size   (log2_size),
-      .bit_depth_10(bit_depth_10),
-      .refs_out    (subst_comb)
-  );
-
-  always_ff @(posedge clk) begin
-    if (prep_pipe[0]) subst_refs <= subst_comb;
-  end
-
-  function automatic sample_t smooth(input sample_t lower, input sample_t middle,
-                                     input sample_t upper);
-    logic [SampleW+1:0] sum;
-    sum = (SampleW + 2)'(lower) + (SampleW + 2)'({middle, 1'b0}) + (SampleW + 2)'(upper) + (SampleW + 2)'(2);
-    return sample_t'(sum >> 2);
-  endfunction
-
-  // Stage 3: [1 2 1] smoothing where the mode and size call for it
+  logic [5:0] side;
+  logic vertical;
   logic filter_on;
-  logic [ModeW-1:0] dist_ver;
-  logic [ModeW-1:0] dist_hor;
-  logic [ModeW-1:0] min_dist;
-  logic [MaxRefs-1:0][SampleW-1:0] refs;
+  cref_t refs;
+  cref_t mirrored;
+
+  assign mode = in_tag.mode;
+  assign side = 6'(1 << in_tag.log2_size);
+  assign vertical = mode >= 6'd18;
 
   always_comb begin
+    logic [ModeW-1:0] dist_ver;
+    logic [ModeW-1:0] dist_hor;
+    logic [ModeW-1:0] min_dist;
     dist_ver = (mode > ModeVer) ? mode - ModeVer : ModeVer - mode;
     dist_hor = (mode > ModeHor) ? mode - ModeHor : ModeHor - mode;
     min_dist = (dist_ver < dist_hor) ? dist_ver : dist_hor;
-    case (log2_size)
+    case (in_tag.log2_size)
       3'd3: filter_on = min_dist > 6'd7;
       3'd4: filter_on = min_dist > 6'd1;
       3'd5: filter_on = min_dist > 6'd0;
       default: filter_on = 1'b0;
     endcase
     if (mode == ModeDc) filter_on = 1'b0;
+
+    refs = filter_on ? smooth : plain;
+    for (int o = 0; o < CrefCount; o++) mirrored[o] = refs[CrefCount-1-o];
+  end
+
+  // The second mode of a 4x4 pair has its own short line, k = -4 .. 8
+  localparam int unsigned PairLineCount = 13;
+  localparam int unsigned PairLineZero = 4;
+
+  function automatic kind_e kind_of(input mode_t value);
+    if (value == ModePlanar) return KindPlanar;
+    if (value == ModeDc) return KindDc;
+    return KindAngular;
+  endfunction
+
+  logic s1_valid;
+  cand_tag_t s1_tag;
+  kind_e [1:0] s1_kind;
+  logic [LineCount-1:0][SampleW-1:0] s1_line;
+  logic [PairLineCount-1:0][SampleW-1:0] s1_pair_line;
+  logic [Lanes-1:0] s1_second;
+  logic [Lanes-1:0][PosW-1:0] s1_pos;
+  logic [Lanes-1:0][4:0] s1_frac;
+  sample_t [Lanes-1:0] s1_left;
+  sample_t [Lanes-1:0] s1_top;
+  logic [Lanes-1:0][4:0] s1_x;
+  logic [Lanes-1:0][4:0] s1_y;
+  sample_t s1_corner;
+  sample_t s1_left0;
+  sample_t s1_top0;
+  sample_t s1_left_n;
+  sample_t s1_top_n;
+  sample_t s1_dc;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) s1_valid <= 1'b0;
+    else s1_valid <= in_valid;
   end
 
   always_ff @(posedge clk) begin
-    if (prep_pipe[1]) begin
-      for (int i = 0; i < MaxRefs; i++) begin
-        if (filter_on && i > 0 && i < (4 << log2_size)) begin
-          refs[i] <= smooth(subst_refs[i-1], subst_refs[i], subst_refs[i+1]);
+    if (in_valid) begin
+      cref_t main_refs;
+      cref_t pair_refs;
+      logic  pair_vertical;
+      main_refs = vertical ? refs : mirrored;
+      pair_vertical = in_tag.pair_mode >= 6'd18;
+      pair_refs = pair_vertical ? plain : mirrored;
+      s1_tag <= in_tag;
+      s1_kind[0] <= kind_of(mode);
+      s1_kind[1] <= kind_of(in_tag.pair_mode);
+
+      // Line entries k >= 0 come from the main side, k < 0 are projected from the other side
+      for (int k = 0; k <= 64; k++) s1_line[LineZero+k] <= main_refs[CrefCorner+k];
+      for (int k = 1; k <= 32; k++) begin
+        int t;
+        t = 0;
+        for (int m = 11; m <= 25; m++) begin
+          if (mode == 6'(m)) t = (k * InvAngle[m-11] + 128) >> 8;
+        end
+        if (t > 64) t = 64;
+        s1_line[LineZero-k] <= main_refs[CrefCorner-t];
+      end
+      for (int k = 0; k <= 8; k++) s1_pair_line[PairLineZero+k] <= pair_refs[CrefCorner+k];
+      for (int k = 1; k <= 4; k++) begin
+        int t;
+        t = 0;
+        for (int m = 11; m <= 25; m++) begin
+          if (in_tag.pair_mode == 6'(m)) t = (k * InvAngle[m-11] + 128) >> 8;
+        end
+        if (t > 8) t = 8;
+        s1_pair_line[PairLineZero-k] <= pair_refs[CrefCorner-t];
+      end
+
+      for (int c = 0; c < Lanes; c++) begin
+        logic [9:0] sample_index;
+        logic [4:0] x;
+        logic [4:0] y;
+        logic [4:0] i;
+        logic [4:0] j;
+        logic signed [12:0] product;
+        logic signed [PosW-1:0] index;
+        logic second;
+        logic lane_vertical;
+        mode_t lane_mode;
+        second = in_tag.pair && c >= 16;
+        lane_mode = second ? in_tag.pair_mode : mode;
+        lane_vertical = lane_mode >= 6'd18;
+        sample_index = {in_tag.beat, 5'(c)};
+        x = 5'(c) & 5'(side - 6'd1);
+        y = 5'(sample_index >> in_tag.log2_size);
+        if (second) y = y & 5'd3;
+        i = lane_vertical ? x : y;
+        j = lane_vertical ? y : x;
+        product = $signed(13'(j) + 13'd1) * 13'(Angle[lane_mode]);
+        s1_second[c] <= second;
+        index = PosW'(product >>> 5);
+        s1_pos[c] <= PosW'(index + PosW'(i) + PosW'(1) + PosW'(LineZero));
+        s1_frac[c] <= product[4:0];
+        s1_left[c] <= refs[CrefCorner-1-int'(y)];
+        s1_top[c] <= refs[CrefCorner+1+int'(x)];
+        s1_x[c] <= x;
+        s1_y[c] <= y;
+      end
+      s1_corner <= refs[CrefCorner];
+      s1_left0 <= refs[CrefCorner-1];
+      s1_top0 <= refs[CrefCorner+1];
+      s1_left_n <= refs[CrefCorner-1-int'(side)];
+      s1_top_n <= refs[CrefCorner+1+int'(side)];
+      s1_dc <= dc;
+    end
+  end
+
+  // Stage 2: line samples per lane, planar and edge values
+  logic s2_valid;
+  cand_tag_t s2_tag;
+  sample_t [Lanes-1:0] s2_near;
+  sample_t [Lanes-1:0] s2_far;
+  logic [Lanes-1:0][4:0] s2_frac;
+  sample_t [Lanes-1:0] s2_fixed;
+  logic [Lanes-1:0] s2_use_fixed;
+
+  function automatic sample_t edge_clip(input sample_t base, input sample_t value,
+                                        input sample_t corner, input logic ten_bit);
+    logic signed [EdgeW-1:0] diff;
+    logic signed [EdgeW-1:0] sum;
+    diff = EdgeW'(signed'({1'b0, value})) - EdgeW'(signed'({1'b0, corner}));
+    sum  = EdgeW'(signed'({1'b0, base})) + (diff >>> 1);
+    return clip_sample(20'(sum), ten_bit);
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) s2_valid <= 1'b0;
+    else s2_valid <= s1_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (s1_valid) begin
+      logic [5:0] size;
+      logic below_32;
+      logic [EdgeW-1:0] three_dc;
+      size = 6'(1 << s1_tag.log2_size);
+      below_32 = s1_tag.log2_size != 3'd5;
+      three_dc = EdgeW'(s1_dc) + EdgeW'({s1_dc, 1'b0});
+      s2_tag <= s1_tag;
+      for (int c = 0; c < Lanes; c++) begin
+        logic [PlanarW-1:0] planar;
+        logic [5:0] x_weight;
+        logic [5:0] y_weight;
+        logic [PosW-1:0] pair_pos;
+        logic [PosW-1:0] pair_next;
+        logic [PosW-1:0] line_next;
+        mode_t lane_mode;
+        pair_pos = s1_pos[c] - PosW'(LineZero - PairLineZero);
+        if (pair_pos >= PosW'(PairLineCount)) pair_pos = '0;
+        pair_next = (pair_pos == PosW'(PairLineCount - 1)) ? '0 : pair_pos + PosW'(1);
+        line_next = (s1_pos[c] >= PosW'(LineCount - 1)) ? PosW'(LineCount - 1)
+                                                         : s1_pos[c] + PosW'(1);
+        lane_mode = s1_second[c] ? s1_tag.pair_mode : s1_tag.mode;
+        if (s1_second[c]) begin
+          s2_near[c] <= s1_pair_line[pair_pos];
+          s2_far[c]  <= s1_pair_line[pair_next];
         end else begin
-          refs[i] <= subst_refs[i];
+          s2_near[c] <= s1_line[s1_pos[c]];
+          s2_far[c]  <= s1_line[line_next];
         end
+        s2_frac[c] <= s1_frac[c];
+
+        x_weight = size - 6'd1 - 6'(s1_x[c]);
+        y_weight = size - 6'd1 - 6'(s1_y[c]);
+        planar = PlanarW'(x_weight) * PlanarW'(s1_left[c])
+            + PlanarW'(6'(s1_x[c]) + 6'd1) * PlanarW'(s1_top_n)
+            + PlanarW'(y_weight) * PlanarW'(s1_top[c])
+            + PlanarW'(6'(s1_y[c]) + 6'd1) * PlanarW'(s1_left_n) + PlanarW'(size);
+
+        s2_use_fixed[c] <= 1'b1;
+        case (s1_kind[s1_second[c]])
+          KindPlanar: s2_fixed[c] <= sample_t'(planar >> (s1_tag.log2_size + 3'd1));
+          KindDc: begin
+            if (below_32 && s1_x[c] == '0 && s1_y[c] == '0) begin
+              s2_fixed[c] <= sample_t'((EdgeW'(s1_left0) + EdgeW'({s1_dc, 1'b0}) + EdgeW'(s1_top0)
+                                        + EdgeW'(2)) >> 2);
+            end else if (below_32 && s1_y[c] == '0) begin
+              s2_fixed[c] <= sample_t'((EdgeW'(s1_top[c]) + three_dc + EdgeW'(2)) >> 2);
+            end else if (below_32 && s1_x[c] == '0) begin
+              s2_fixed[c] <= sample_t'((EdgeW'(s1_left[c]) + three_dc + EdgeW'(2)) >> 2);
+            end else s2_fixed[c] <= s1_dc;
+          end
+          default: begin
+            if (below_32 && lane_mode == ModeVer && s1_x[c] == '0) begin
+              s2_fixed[c] <= edge_clip(s1_top0, s1_left[c], s1_corner, bit_depth_10);
+            end else if (below_32 && lane_mode == ModeHor && s1_y[c] == '0) begin
+              s2_fixed[c] <= edge_clip(s1_left0, s1_top[c], s1_corner, bit_depth_10);
+            end else begin
+              s2_use_fixed[c] <= 1'b0;
+              s2_fixed[c] <= '0;
+            end
+          end
+        endcase
       end
     end
   end
 
-  // Natural order: above(c) = p(c, -1), left(r) = p(-1, r)
-  sample_t [SideMax-1:0] above;
-  sample_t [SideMax-1:0] left;
+  // Original beat, read beside stage 2
+  assign orig_rd_en   = s1_valid;
+  assign orig_rd_addr = {s1_tag.third, s1_tag.beat};
 
-  always_comb begin
-    above = '0;
-    left  = '0;
-    for (int size = 2; size <= 5; size++) begin
-      if (log2_size == 3'(size)) begin
-        for (int k = 0; k < (2 << size); k++) begin
-          left[k]  = refs[(2<<size)-1-k];
-          above[k] = refs[(2<<size)+1+k];
-        end
-      end
-    end
-  end
-
-  // Stage 4: DC partial sums of four
-  logic [15:0][SumW-1:0] dc_partial;
-
-  always_ff @(posedge clk) begin
-    if (prep_pipe[2]) begin
-      for (int g = 0; g < 8; g++) begin
-        sample_t [3:0] top_part;
-        sample_t [3:0] left_part;
-        for (int k = 0; k < 4; k++) begin
-          top_part[k]  = ((g * 4 + k) < (1 << log2_size)) ? above[g*4+k] : '0;
-          left_part[k] = ((g * 4 + k) < (1 << log2_size)) ? left[g*4+k] : '0;
-        end
-        dc_partial[g] <= (SumW'(top_part[0]) + SumW'(top_part[1]))
-            + (SumW'(top_part[2]) + SumW'(top_part[3]));
-        dc_partial[g+8] <= (SumW'(left_part[0]) + SumW'(left_part[1]))
-            + (SumW'(left_part[2]) + SumW'(left_part[3]));
-      end
-    end
-  end
-
-  // Stage 5: DC value
-  sample_t dc_total;
-  sample_t dc_value;
-
-  always_comb begin
-    logic [7:0][SumW-1:0] level1;
-    logic [3:0][SumW-1:0] level2;
-    logic [1:0][SumW-1:0] level3;
-    for (int i = 0; i < 8; i++) level1[i] = dc_partial[2*i] + dc_partial[2*i+1];
-    for (int i = 0; i < 4; i++) level2[i] = level1[2*i] + level1[2*i+1];
-    for (int i = 0; i < 2; i++) level3[i] = level2[2*i] + level2[2*i+1];
-    dc_total = sample_t'((level3[0] + level3[1] + SumW'(1 << log2_size)) >> (log2_size + 3'd1));
-  end
-
-  always_ff @(posedge clk) begin
-    if (prep_pipe[3]) dc_value <= dc_total;
-  end
-
-  // Stage 6: filtered DC edges, only below 32x32
-  localparam int unsigned EdgeW = SampleW + 2;
-
-  sample_t dc_corner;
-  sample_t [RowW-1:0] dc_top;
-  sample_t [RowW-1:0] dc_left;
-  logic edge_filter;
-  logic [EdgeW-1:0] three_dc;
-
-  assign three_dc = EdgeW'(dc_value) + EdgeW'({dc_value, 1'b0});
-
-  always_ff @(posedge clk) begin
-    if (prep_pipe[4]) begin
-      dc_corner <= sample_t'((EdgeW'(left[0]) + EdgeW'({dc_value, 1'b0}) + EdgeW'(above[0])
-                              + EdgeW'(2)) >> 2);
-      for (int c = 0; c < RowW; c++) begin
-        dc_top[c]  <= sample_t'((EdgeW'(above[c]) + three_dc + EdgeW'(2)) >> 2);
-        dc_left[c] <= sample_t'((EdgeW'(left[c]) + three_dc + EdgeW'(2)) >> 2);
-      end
-      edge_filter <= log2_size < 3'd5;
-    end
-  end
-
-  // Row beat: original minus prediction
-  sample_t [RowW-1:0] orig;
-  sample_t [RowW-1:0] pred;
-
-  always_comb begin
-    for (int c = 0; c < RowW; c++) begin
-      orig[c] = row_samples[5'(row_offset+5'(c))];
-      if (!edge_filter) pred[c] = dc_value;
-      else if (row_index == '0 && c == 0) pred[c] = dc_corner;
-      else if (row_index == '0) pred[c] = dc_top[c];
-      else if (c == 0) pred[c] = dc_left[row_index];
-      else pred[c] = dc_value;
-    end
-  end
-
+  // Stage 3: interpolation and residual
   always_ff @(posedge clk) begin
     if (!rst_n) res_valid <= 1'b0;
-    else res_valid <= row_valid;
+    else res_valid <= s2_valid;
   end
 
   always_ff @(posedge clk) begin
-    if (row_valid) begin
-      res_index <= row_index;
-      res_last  <= row_last;
-      for (int c = 0; c < RowW; c++) begin
-        if (c < (1 << log2_size)) res_row[c] <= $signed({1'b0, orig[c]}) - $signed({1'b0, pred[c]});
-        else res_row[c] <= '0;
+    if (s2_valid) begin
+      res_tag <= s2_tag;
+      for (int c = 0; c < Lanes; c++) begin
+        sample_t pred;
+        logic [SampleW+5:0] blend;
+        blend = (16'(6'd32 - 6'(s2_frac[c])) * 16'(s2_near[c])) + (16'(s2_frac[c]) * 16'(s2_far[c]))
+            + 16'd16;
+        pred = s2_use_fixed[c] ? s2_fixed[c] : sample_t'(blend >> 5);
+        if (s2_tag.log2_size == 3'd2 && c >= 16 && !s2_tag.pair) res[c] <= '0;
+        else if (s2_tag.log2_size == 3'd2)
+          res[c] <= $signed({1'b0, orig_rd_data[c%16]}) - $signed({1'b0, pred});
+        else res[c] <= $signed({1'b0, orig_rd_data[c]}) - $signed({1'b0, pred});
       end
     end
   end

@@ -1,227 +1,283 @@
-// Hadamard SATD of one block, fed one residual row per beat
+// Hadamard SATD of the rough search, one 32-sample residual beat per cycle
 //
-// Each row is transformed horizontally as it arrives and folded into the
-// vertical transform by signed accumulation, so no transpose buffer is needed.
-// When the last row of a strip of 8x8 blocks (4x4 blocks for a 4x4 PU) is in,
-// the coefficients are summed in absolute value over four pipeline stages and
-// added to the block total, which is reported after the block's last row.
+// Rows are transformed horizontally in groups of 8 as they arrive and folded
+// into the vertical transform by signed accumulation per 8x8 block of the
+// current strip of eight rows, so no transpose buffer is needed. When a strip
+// is complete its coefficients are summed in absolute value, rounded per block
+// and added to the candidate's total, reported with the candidate's last beat.
+// A 4x4 beat holds two whole blocks and takes a short path of two stages.
 module tpz_rmd_satd
   import tpz_pkg::*;
-#(
-    parameter  int unsigned SatdW  = 24,
-    localparam int unsigned ResidW = SampleW + 1,
-    localparam int unsigned RowW   = SrcWordSamples
-) (
+  import tpz_rmd_pkg::*;
+(
     input logic clk,
     input logic rst_n,
 
-    input logic                               res_valid,
-    input logic        [     4:0]             res_index,
-    input logic                               res_last,
-    input logic signed [RowW-1:0][ResidW-1:0] res_row,
-    input logic        [     2:0]             log2_size,
+    input logic        res_valid,
+    input cand_tag_t   res_tag,
+    input beat_resid_t res,
 
-    output logic             satd_valid,
-    output logic [SatdW-1:0] satd
+    output logic                  satd_valid,
+    output cand_tag_t             satd_tag,
+    output logic      [SatdW-1:0] satd,
+    output logic      [SatdW-1:0] pair_satd
 );
 
-  localparam int unsigned HorW = ResidW + 3;
-  localparam int unsigned CoefW = HorW + 4;
-  localparam int unsigned PartW = CoefW + 2;
-  localparam int unsigned ColW = PartW + 3;
-  localparam int unsigned BlockW = ColW;
-  localparam int unsigned Groups = RowW / 4;
+  localparam int unsigned HorW = ResidW + 4;
+  localparam int unsigned CoefW = HorW + 3;
+  localparam int unsigned PartW = CoefW + 3;
+  localparam int unsigned BlockW = PartW + 3;
+  localparam int unsigned Groups = Lanes / 8;
 
-  function automatic logic signed [3:0][HorW-1:0] hadamard4(input logic signed [3:0][HorW-1:0] x);
-    logic signed [3:0][HorW-1:0] s;
-    logic signed [3:0][HorW-1:0] t;
-    s[0] = x[0] + x[2];
-    s[1] = x[1] + x[3];
-    s[2] = x[0] - x[2];
-    s[3] = x[1] - x[3];
-    t[0] = s[0] + s[1];
-    t[1] = s[0] - s[1];
-    t[2] = s[2] + s[3];
-    t[3] = s[2] - s[3];
-    return t;
+  typedef logic signed [HorW-1:0] hor_t;
+  typedef logic signed [CoefW-1:0] coef_t;
+
+  function automatic logic [3:0][HorW-1:0] hadamard4(input logic [3:0][HorW-1:0] x);
+    hor_t s0, s1, s2, s3;
+    s0 = hor_t'(x[0]) + hor_t'(x[2]);
+    s1 = hor_t'(x[1]) + hor_t'(x[3]);
+    s2 = hor_t'(x[0]) - hor_t'(x[2]);
+    s3 = hor_t'(x[1]) - hor_t'(x[3]);
+    return {s2 - s3, s2 + s3, s0 - s1, s0 + s1};
   endfunction
 
-  function automatic logic signed [7:0][HorW-1:0] hadamard8(input logic signed [7:0][HorW-1:0] x);
-    logic signed [3:0][HorW-1:0] low;
-    logic signed [3:0][HorW-1:0] high;
+  function automatic logic [7:0][HorW-1:0] hadamard8(input logic [7:0][HorW-1:0] x);
+    logic [3:0][HorW-1:0] low;
+    logic [3:0][HorW-1:0] high;
     for (int i = 0; i < 4; i++) begin
-      low[i]  = x[i] + x[i+4];
-      high[i] = x[i] - x[i+4];
+      low[i]  = HorW'(hor_t'(x[i]) + hor_t'(x[i+4]));
+      high[i] = HorW'(hor_t'(x[i]) - hor_t'(x[i+4]));
     end
     return {hadamard4(high), hadamard4(low)};
   endfunction
 
-  // Horizontal transform
-  logic small_blocks;
+  // Stage 1: horizontal transform
   logic h_valid;
-  logic h_last;
-  logic h_first;
-  logic [2:0] h_phase;
-  logic signed [RowW-1:0][HorW-1:0] h_row;
+  cand_tag_t h_tag;
+  logic [Lanes-1:0][HorW-1:0] h_row;
 
-  assign small_blocks = log2_size == 3'd2;
+  logic small_valid;
+  cand_tag_t small_tag;
+  logic [1:0][15:0][HorW-1:0] small_coef;
 
+  // 4x4 results leave two stages earlier than the others. They cannot
+  // overtake, because a PU of another size starts only after the PU before
+  // it has left the pipeline.
   always_ff @(posedge clk) begin
-    if (!rst_n) h_valid <= 1'b0;
-    else h_valid <= res_valid;
+    if (!rst_n) begin
+      h_valid <= 1'b0;
+      small_valid <= 1'b0;
+    end else begin
+      h_valid <= res_valid && res_tag.log2_size != 3'd2;
+      small_valid <= res_valid && res_tag.log2_size == 3'd2;
+    end
   end
 
   always_ff @(posedge clk) begin
     if (res_valid) begin
-      logic signed [RowW-1:0][HorW-1:0] wide;
-      for (int c = 0; c < RowW; c++) wide[c] = HorW'($signed(res_row[c]));
-      for (int s = 0; s < RowW / 8; s++) begin
-        if (small_blocks) begin
-          h_row[s*8+:4]   <= hadamard4(wide[s*8+:4]);
-          h_row[s*8+4+:4] <= hadamard4(wide[s*8+4+:4]);
-        end else begin
-          h_row[s*8+:8] <= hadamard8(wide[s*8+:8]);
+      logic [Lanes-1:0][HorW-1:0] wide;
+      for (int c = 0; c < Lanes; c++) wide[c] = HorW'($signed(res[c]));
+      for (int g = 0; g < Groups; g++) h_row[g*8+:8] <= hadamard8(wide[g*8+:8]);
+      h_tag <= res_tag;
+
+      // Both 4x4 blocks, rows of four lanes, in one stage
+      for (int b = 0; b < 2; b++) begin
+        logic [3:0][3:0][HorW-1:0] rows;
+        for (int r = 0; r < 4; r++) rows[r] = hadamard4(wide[b*16+r*4+:4]);
+        for (int u = 0; u < 4; u++) begin
+          logic [3:0][HorW-1:0] column;
+          logic [3:0][HorW-1:0] vertical;
+          for (int r = 0; r < 4; r++) column[r] = rows[r][u];
+          vertical = hadamard4(column);
+          for (int k = 0; k < 4; k++) small_coef[b][k*4+u] <= vertical[k];
         end
       end
-      h_phase <= small_blocks ? {1'b0, res_index[1:0]} : res_index[2:0];
-      h_last  <= res_last;
-      h_first <= res_index == '0;
+      small_tag <= res_tag;
     end
   end
 
-  // Vertical transform by accumulation
-  logic signed [7:0][RowW-1:0][CoefW-1:0] coef;
-  logic strip_done;
-  logic strip_last;
+  // Stage 2: vertical transform by accumulation over the strip
+  logic [Groups-1:0][1:0] column_of;
+  logic [Groups-1:0][2:0] row_of;
+  logic strip_start;
+  logic strip_end;
   logic strip_first;
 
+  always_comb begin
+    for (int g = 0; g < Groups; g++) begin
+      case (h_tag.log2_size)
+        3'd5: begin
+          column_of[g] = 2'(g);
+          row_of[g] = h_tag.beat[2:0];
+        end
+        3'd4: begin
+          column_of[g] = 2'(g % 2);
+          row_of[g] = {h_tag.beat[1:0], 1'(g / 2)};
+        end
+        default: begin
+          column_of[g] = 2'd0;
+          row_of[g] = {h_tag.beat[0], 2'(g)};
+        end
+      endcase
+    end
+    case (h_tag.log2_size)
+      3'd5: begin
+        strip_start = h_tag.beat[2:0] == 3'd0;
+        strip_end   = h_tag.beat[2:0] == 3'd7;
+        strip_first = h_tag.beat[4:3] == 2'd0;
+      end
+      3'd4: begin
+        strip_start = h_tag.beat[1:0] == 2'd0;
+        strip_end   = h_tag.beat[1:0] == 2'd3;
+        strip_first = h_tag.beat[4:2] == 3'd0;
+      end
+      3'd3: begin
+        strip_start = !h_tag.beat[0];
+        strip_end   = h_tag.beat[0];
+        strip_first = h_tag.beat[4:1] == 4'd0;
+      end
+      default: begin
+        strip_start = 1'b1;
+        strip_end   = 1'b1;
+        strip_first = 1'b1;
+      end
+    endcase
+  end
+
+  logic a_valid;
+  cand_tag_t a_tag;
+  logic a_first;
+  coef_t [3:0][7:0][7:0] acc;
+
   always_ff @(posedge clk) begin
-    if (!rst_n) strip_done <= 1'b0;
-    else strip_done <= h_valid && (h_phase == (small_blocks ? 3'd3 : 3'd7));
+    if (!rst_n) a_valid <= 1'b0;
+    else a_valid <= h_valid && strip_end;
   end
 
   always_ff @(posedge clk) begin
     if (h_valid) begin
-      for (int k = 0; k < 8; k++) begin
-        for (int c = 0; c < RowW; c++) begin
-          logic signed [CoefW-1:0] base;
-          logic signed [CoefW-1:0] term;
-          base = (h_phase == '0) ? '0 : coef[k][c];
-          term = CoefW'($signed(h_row[c]));
-          if (small_blocks && k >= 4) coef[k][c] <= '0;
-          else if (^(3'(k) & h_phase)) coef[k][c] <= base - term;
-          else coef[k][c] <= base + term;
+      for (int q = 0; q < 4; q++) begin
+        for (int k = 0; k < 8; k++) begin
+          for (int u = 0; u < 8; u++) begin
+            coef_t sum;
+            sum = strip_start ? '0 : acc[q][k][u];
+            for (int g = 0; g < Groups; g++) begin
+              if (column_of[g] == 2'(q)) begin
+                if (^(3'(k) & row_of[g])) sum = sum - coef_t'(hor_t'(h_row[g*8+u]));
+                else sum = sum + coef_t'(hor_t'(h_row[g*8+u]));
+              end
+            end
+            acc[q][k][u] <= sum;
+          end
         end
       end
-      strip_last <= h_last;
-      if (h_phase == '0) strip_first <= h_first;
+      if (strip_end) begin
+        a_tag   <= h_tag;
+        a_first <= strip_first;
+      end
     end
   end
 
-  // Absolute sums of four columns
-  logic a_valid;
-  logic a_last;
-  logic a_first;
-  logic [7:0][Groups-1:0][PartW-1:0] part;
+  // Stage 3: absolute row sums per block, and the 4x4 results
+  logic p_valid;
+  cand_tag_t p_tag;
+  logic p_first;
+  logic [3:0][7:0][PartW-1:0] part;
+  logic fast_valid;
+  cand_tag_t fast_tag;
+  logic [SatdW-1:0] fast_satd;
+  logic [SatdW-1:0] fast_pair_satd;
 
-  function automatic logic [CoefW-1:0] magnitude(input logic signed [CoefW-1:0] value);
+  function automatic logic [CoefW-1:0] magnitude(input coef_t value);
     return value[CoefW-1] ? CoefW'(-value) : CoefW'(value);
   endfunction
 
   always_ff @(posedge clk) begin
-    if (!rst_n) a_valid <= 1'b0;
-    else a_valid <= strip_done;
-  end
-
-  always_ff @(posedge clk) begin
-    if (strip_done) begin
-      for (int k = 0; k < 8; k++) begin
-        for (int g = 0; g < Groups; g++) begin
-          part[k][g] <= (PartW'(magnitude(coef[k][4*g])) + PartW'(magnitude(coef[k][4*g+1]))) +
-              (PartW'(magnitude(coef[k][4*g+2])) + PartW'(magnitude(coef[k][4*g+3])));
-        end
-      end
-      a_last  <= strip_last;
-      a_first <= strip_first;
+    if (!rst_n) begin
+      p_valid <= 1'b0;
+      fast_valid <= 1'b0;
+    end else begin
+      p_valid <= a_valid;
+      fast_valid <= small_valid;
     end
   end
 
-  // Column group sums
-  logic b_valid;
-  logic b_last;
-  logic b_first;
-  logic [Groups-1:0][ColW-1:0] column;
-
   always_ff @(posedge clk) begin
-    if (!rst_n) b_valid <= 1'b0;
-    else b_valid <= a_valid;
+    if (small_valid) begin
+      logic [1:0][PartW-1:0] small_sum;
+      small_sum = '0;
+      for (int b = 0; b < 2; b++) begin
+        for (int i = 0; i < 16; i++) begin
+          small_sum[b] = small_sum[b] + PartW'(magnitude(coef_t'(hor_t'(small_coef[b][i]))));
+        end
+      end
+      fast_satd <= SatdW'(small_sum[0] + PartW'(1)) >> 1;
+      fast_pair_satd <= SatdW'(small_sum[1] + PartW'(1)) >> 1;
+      fast_tag <= small_tag;
+    end
   end
 
   always_ff @(posedge clk) begin
     if (a_valid) begin
-      for (int g = 0; g < Groups; g++) begin
-        column[g] <= ((ColW'(part[0][g]) + ColW'(part[1][g])) + (ColW'(part[2][g]) + ColW'(part[3][g])))
-            + ((ColW'(part[4][g]) + ColW'(part[5][g])) + (ColW'(part[6][g]) + ColW'(part[7][g])));
+      for (int q = 0; q < 4; q++) begin
+        for (int k = 0; k < 8; k++) begin
+          logic [PartW-1:0] sum;
+          sum = '0;
+          for (int u = 0; u < 8; u++) sum = sum + PartW'(magnitude(acc[q][k][u]));
+          part[q][k] <= sum;
+        end
       end
-      b_last  <= a_last;
-      b_first <= a_first;
+      p_tag   <= a_tag;
+      p_first <= a_first;
     end
   end
 
-  // Per-block rounding
-  logic c_valid;
-  logic c_last;
-  logic c_first;
-  logic [Groups-1:0][BlockW-1:0] block;
+  // Stage 4: block sums, rounding and the half-SATD checkerboard
+  logic b_valid;
+  cand_tag_t b_tag;
+  logic b_first;
+  logic [3:0][BlockW-1:0] block;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) c_valid <= 1'b0;
-    else c_valid <= b_valid;
+    if (!rst_n) b_valid <= 1'b0;
+    else b_valid <= p_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (p_valid) begin
+      for (int q = 0; q < 4; q++) begin
+        logic [BlockW-1:0] sum;
+        sum = '0;
+        for (int k = 0; k < 8; k++) sum = sum + BlockW'(part[q][k]);
+        if (p_tag.half_satd && (1'(q) ^ p_tag.beat[3])) block[q] <= '0;
+        else block[q] <= (sum + BlockW'(2)) >> 2;
+      end
+      b_tag   <= p_tag;
+      b_first <= p_first;
+    end
+  end
+
+  // Stage 5: candidate total
+  logic slow_valid;
+  cand_tag_t slow_tag;
+  logic [SatdW-1:0] total;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) slow_valid <= 1'b0;
+    else slow_valid <= b_valid && b_tag.beat_last;
   end
 
   always_ff @(posedge clk) begin
     if (b_valid) begin
-      for (int g = 0; g < Groups; g++) begin
-        if (small_blocks) block[g] <= (column[g] + BlockW'(1)) >> 1;
-        else if (g < Groups / 2) begin
-          block[g] <= (column[2*g] + column[2*g+1] + BlockW'(2)) >> 2;
-        end else block[g] <= '0;
-      end
-      c_last  <= b_last;
-      c_first <= b_first;
+      total <= (b_first ? '0 : total) + ((SatdW'(block[0]) + SatdW'(block[1]))
+                                         + (SatdW'(block[2]) + SatdW'(block[3])));
+      slow_tag <= b_tag;
     end
   end
 
-  // Strip sum and block total
-  logic d_valid;
-  logic d_last;
-  logic d_first;
-  logic [SatdW-1:0] strip_sum;
-  logic [SatdW-1:0] total;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) d_valid <= 1'b0;
-    else d_valid <= c_valid;
-  end
-
-  always_ff @(posedge clk) begin
-    if (c_valid) begin
-      strip_sum <= ((SatdW'(block[0]) + SatdW'(block[1])) + (SatdW'(block[2]) + SatdW'(block[3])))
-          + ((SatdW'(block[4]) + SatdW'(block[5])) + (SatdW'(block[6]) + SatdW'(block[7])));
-      d_last <= c_last;
-      d_first <= c_first;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) satd_valid <= 1'b0;
-    else satd_valid <= d_valid && d_last;
-  end
-
-  always_ff @(posedge clk) begin
-    if (d_valid) total <= (d_first ? '0 : total) + strip_sum;
-  end
-
-  assign satd = total;
+  assign satd_valid = slow_valid || fast_valid;
+  assign satd_tag = fast_valid ? fast_tag : slow_tag;
+  assign satd = fast_valid ? fast_satd : total;
+  assign pair_satd = fast_pair_satd;
 
 endmodule

@@ -4,20 +4,144 @@ Test plan
 Tupiza-IMD is checked at the top level against the C++ transaction-level model
 in ``dv/model``, which is written from the algorithm and interface
 specifications alone. The Verilator harness drives APB, serves AXI reads from
-a memory model with programmable latency and takes both streams through sinks
-with random stalls. Every run checks three invariants:
+a memory model with a 200-cycle latency and takes both streams through sinks
+that stall 10% of the cycles, unless a test says otherwise. Every run checks
+three invariants:
 
 * both streams match the model bit for bit
 * the model's decode path, which rebuilds samples from the syntax stream
   alone, matches the reconstruction stream
-* every CTU header carries its own picture's ID, tag, QP and bit depth
+* every CTU header carries its own picture's ID, tag, QP, bit depth and
+  smoothing setting
 
 The bound checker modules in ``rtl/chk`` add concurrent assertions on every
 handshake, FIFO and store ownership rule, and every simulation runs with them
 and from random initial state.
 
-Tests in the current build
---------------------------
+What the harness reads for itself
+---------------------------------
+
+Beside the model comparison, the harness reads every syntax packet on its own,
+so a fault shared by the model and the RTL still has a chance to show:
+
+* the packet ends with the statistics beat and then the trailer, and every
+  residual record is followed by its level beats
+* every CU lies inside the picture and is legal for its own picture's search
+  settings: a 2Nx2N CU is no shallower than ``DEPTH_MIN``, it is deeper than
+  ``DEPTH_MAX`` only below a parent that crosses the picture edge, and NxN
+  appears only with ``DEPTH_MAX`` at 4
+* no transform split flag is coded as 1 in a picture with ``TU_SPLIT`` clear
+* the search registers read their reset values after reset
+
+The harness also rebuilds the luma mode of every PU from the CU records with
+the MPM rules, which some tests below use.
+
+Every picture is pushed with all four search registers written. A picture
+option sets a field, and every other field keeps its reset value, for example
+``depth=3-4``, ``tu_split=0``, ``strong_smooth=1``, ``rmd_cap=10,8,6,4,2``,
+``rdo_count=1``, ``guard_split=300`` or ``guard_fallback=65535``. A list of one
+value sets every depth.
+
+Measurements
+------------
+
+Each test prints one line per CTU (the cycle its syntax packet ended, the
+period since the previous CTU of the picture, the nominal count and the guard
+flags of the statistics beat) and a summary line, which the test runner
+repeats under the test's result.
+
+==================  ==========================================================
+Figure              Definition
+==================  ==========================================================
+cycles/CTU          from the PUSH of a picture, or the last beat of the
+                    previous picture if later, to the last beat of either
+                    stream, divided by the CTUs, summed over the test
+period              mean interval between the ends of consecutive syntax
+                    packets of one picture, the steady-state CTU period
+nominal             maximum and mean of the nominal count over all CTUs
+guards              CTUs that reached each guard level
+==================  ==========================================================
+
+``--period-budget`` fails a test whose period is above the budget, and
+``--ctu-budget`` one whose cycles/CTU is. Target 1 of the requirements is
+3,000 cycles per CTU for a whole 2160p picture at a 200-cycle latency and 10%
+stalls on both streams.
+
+Top-level tests
+---------------
+
+The pictures come from ffmpeg's lavfi sources (``dv/scripts/gen_pictures.sh``).
+``mid`` is flat at 512 in 10 bits and 128 in 8 bits, which is the value every
+reference takes when no neighbour is available. ``ramp``, ``saddle`` and
+``ripple`` are smooth luma around that level (a shallow diagonal ramp,
+``512 + x * y / 64`` and ``512 + 30 * sin(x / 4 + y / 8)``).
+
+======================================  =======================================
+Test                                    What it shows
+======================================  =======================================
+``one_ctu_*``, ``flat_*``,              the tests of the first build with their
+``two_wide_*``, ``mid_ctu_*``,          pictures and settings, now coded by the
+``noise_*``, ``cellauto_*``,            full search with the reset settings
+``gradients_720p_*``
+``back_to_back``, ``ring_reuse``,       back-to-back pictures changing size,
+``one_ctu_pictures``                    format, bit depth, QP, offsets and bank
+``apb_errors``                          every PUSH refusal reason, including
+                                        each out-of-range search setting,
+                                        unmapped accesses and W1C writes
+                                        meeting a release
+``latency20_seed1``,                    the same pictures under two latencies
+``latency200_seed2``                    and stall seeds give identical streams
+``reset_mid_traffic``                   reset in mid-traffic, then the pictures
+                                        again
+``ring_full_one_ctu``                   six pictures in flight and four queued
+``cycles_noise_depth34``, ``23``,       10-bit noise at QP 22 in the ranges
+``12``                                  {3,4}, {2,3} and {1,2}, period held to
+                                        3,000 cycles
+``second_candidate_64x64``              saddle at QP 22 and ripple at QP 27
+                                        in range {0,1}, where the rebuilt mode
+                                        of some 64x64 CU must be the second
+                                        entry of the model's candidate store
+                                        for that PU (the CTUs are listed in
+                                        ``dv/tests/cases``)
+``flat_ties_mid``                       mid-level pictures, where every mode
+                                        ties (see below)
+``noise_clip_planar8_bd10_qp22``        10-bit noise at QP 22 in {3,4}, levels
+                                        near their clipping range
+``edge_200x120_*``                      widths and heights ending 8 samples
+                                        into a CTU, forcing splits to 8x8
+``tu_split_on``, ``tu_split_off``       ``TU_SPLIT`` set codes at least one
+                                        transform split, and clear codes none
+``guard_not_reached``,                  the guard flags seen over the test are
+``guard_split_only``, ``guard_both``    exactly none, the split level alone,
+                                        and both
+``search_settings_back_to_back``        pictures that change the depth range,
+                                        caps, RDO counts, strong smoothing,
+                                        transform split and guard levels
+======================================  =======================================
+
+On flat mid-level content every mode predicts the source exactly, so the
+decisions rest on the rates and the fixed order of the specification. Every
+candidate list then starts with planar and DC in some order, a split only adds
+rate and the derived chroma mode is the cheapest. ``--expect-flat`` checks
+that every CU is the largest that fits at its position, 2Nx2N (NxN when
+``DEPTH_MIN`` is 4), coded as planar or DC through an MPM, with chroma index 4
+and no residual. Below QP 22 the two chroma mode costs can round to the same
+``J``, and index 0 then wins, so the flat test stays at QP 22 and above.
+
+``make test-top-quick`` runs a short subset with one-CTU pictures for the
+mutant runs.
+
+``make perf`` runs the tests marked ``set=perf`` in the list, which are not
+part of ``make test`` or CI because each simulates millions of cycles. They
+are a 1920x1080 P010 mandelbrot picture at QP 27 (``edge_1080p_*``) and the
+target 1 run (``target_2160p_*``), a 3840x2160 P010 picture of 10-bit noise at
+QP 22 with the reset settings, whose cycles/CTU and period must both be at
+most 3,000. The harness simulates about 7,500 cycles a second with the
+checkers, so the 2160p picture will take about 14 minutes once it meets the
+target.
+
+Unit tests
+----------
 
 ==========================  ==================================================
 Test                        What it shows
@@ -29,28 +153,79 @@ Test                        What it shows
                             bursts, at most eight outstanding, padded slot
                             contents and downsampled copies, descriptors and
                             slot back-pressure
-``test-rdo``                both lanes on 16x16 luma and 8x8 chroma DC jobs
-                            against the model's prediction, transforms,
-                            quantization and rates, at both bit depths, QPs 0
-                            to 51, chroma offsets, extreme and noisy content,
-                            random gaps and back-pressure, slot changes and
-                            reset in mid-traffic
-``test-top``                pictures of several sizes, both formats and both
-                            bit depths at several QPs, back to back, under
-                            200-cycle latency and 10% stalls, bit-exact with
-                            the three invariants; the same pictures under two
-                            stall seeds and two latencies give identical
-                            streams; every PUSH refusal reason, unmapped
-                            accesses and W1C writes meeting a set
-                            (apb_errors); a full ring of six pictures in
-                            flight and four queued (ring_full_one_ctu)
+``test-rdo``                the lanes against the model's prediction,
+                            transforms, quantization and rates, with random
+                            gaps, back-pressure and reset in mid-traffic
 ==========================  ==================================================
 
-``make formal`` proves the picture queue of tpz_ctl, the AXI issue rules of
-tpz_fetch and the FIFOs and stream stages of tpz_out, ``make coverage``
-measures line and branch coverage over the top-level list, and ``make
-mutants`` runs the one-line faults of ``dv/mutants/mutants.tsv`` against the
-tests named in that table (see the verification document).
+Results
+-------
+
+The table below is one run of ``make test-top`` with two tests at a time,
+after the full search reached tpz_tree and before the reworked tpz_rmd and
+tpz_rdo joined it. Every test that compares streams is bit-exact with all
+three invariants and the harness's own checks. The three
+``cycles_noise_*`` tests fail only their 3,000-cycle period budget.
+``search_settings_back_to_back`` was run again alone after the harness learned
+the smoothing bit of the header, and its row is from that run. A dash
+means the test has no two CTUs of one picture in a row. The whole list took
+7 minutes 45 seconds on two cores, most of it in
+``gradients_720p_p010_bd10_qp27``.
+
+=======================================  ======  =====  ======  ======  ===========
+Test                                     Result  Wall   Cycles  Period  Nominal
+                                                 (s)    /CTU            max/mean
+=======================================  ======  =====  ======  ======  ===========
+``one_ctu_p010_bd10_qp32``               PASS        3  22,017       -  3,987/3,987
+``one_ctu_planar8_bd8_qp22``             PASS        4  23,105       -  3,987/3,987
+``flat_p010_bd8_qp27``                   PASS        3  22,025       -  3,987/3,987
+``two_wide_planar8_bd8_qp27``            PASS        3  15,870  10,207  3,987/3,987
+``one_wide_p010_bd8_qp37``               PASS        5  16,302  11,024  3,987/3,987
+``mid_ctu_planar8_bd10_qp22``            PASS       17  12,073  10,488  3,987/3,346
+``mid_ctu_p010_bd10_qp51``               PASS       20  12,182  10,630  3,987/3,346
+``noise_p010_bd10_qp22``                 PASS       58  10,740  10,311  3,987/3,675
+``noise_planar8_bd8_qp0``                PASS        4  22,067       -  3,987/3,987
+``cellauto_planar8_bd8_stride4k``        PASS       10  13,095   9,639  3,987/3,987
+``gradients_720p_p010_bd10_qp27``        PASS      361   9,904   9,849  3,987/3,860
+``back_to_back``                         PASS       30  11,312  10,435  3,987/3,666
+``one_ctu_pictures``                     PASS       13  11,672       -  3,987/3,987
+``ring_reuse``                           PASS       17  11,467  10,464  3,987/3,592
+``apb_errors``                           PASS       13  11,576       -  3,987/3,987
+``latency20_seed1``                      PASS       11  11,314  10,469  3,987/3,559
+``latency200_seed2``                     PASS       18  11,371  10,454  3,987/3,559
+``reset_mid_traffic``                    PASS       17  12,033  10,460  3,987/3,417
+``ring_full_one_ctu``                    PASS       36  16,431       -  3,987/3,987
+``cycles_noise_depth34``                 FAIL       17  19,143  17,973  4,633/4,633
+``cycles_noise_depth23``                 FAIL       15  15,114  14,128  3,764/3,764
+``cycles_noise_depth12``                 FAIL       16   8,737   7,820  3,202/3,202
+``second_candidate_64x64``               PASS       25   7,275   6,782  3,010/3,010
+``flat_ties_mid``                        PASS       55   9,386   8,335  4,160/2,551
+``noise_clip_planar8_bd10_qp22``         PASS       18  15,177  13,351  4,633/3,544
+``edge_200x120_mandel_p010_bd10_qp32``   PASS       11  11,592   9,947  3,987/3,158
+``edge_200x120_noise_planar8_bd8_qp22``  PASS       10  11,119   9,613  3,964/2,990
+``edge_200x120_mid_p010_bd8_qp37``       PASS       14  14,207  12,999  3,284/2,421
+``tu_split_on``                          PASS       12   8,879   7,766  3,202/2,431
+``tu_split_off``                         PASS        6   6,152   4,972  2,880/2,005
+``guard_not_reached``                    PASS       16  29,667  28,005  6,080/6,080
+``guard_split_only``                     PASS        9  19,000  17,258  4,814/4,814
+``guard_both``                           PASS        3   6,836   5,110  2,114/2,114
+``search_settings_back_to_back``         PASS       27   9,859   8,682  4,633/2,816
+=======================================  ======  =====  ======  ======  ===========
+
+In every test the measured period is two to five times the nominal count of
+the same CTUs, so the nominal count does not bound the real cycles yet.
+
+The same list on the build with the reworked tpz_rmd and tpz_rdo passes 11 of
+35. The other 24 differ from the model within their first CTUs (for example
+the first CU of ``noise_p010_bd10_qp22`` is coded as one 64x64 CU where the
+model splits to 8x8), and the ``cycles_noise_*`` periods are 10,154, 9,693
+and 6,371 cycles.
+
+``make perf`` was run on the earlier build, with the checkers, but not to the
+end. ``edge_1080p_mandel_p010_bd10_qp27`` ran whole in 674 seconds and was
+bit-exact, with a period of 9,895 cycles, so it failed only its budget. The
+2160p picture was stopped after 408 of its 2,040 CTUs and 551 seconds, still
+bit-exact, at 9,445 cycles per CTU, about three times target 1.
 
 Planned tests
 -------------
@@ -60,18 +235,9 @@ These need features that the current build does not have yet.
 ==========================  ==================================================
 Test                        What it will show
 ==========================  ==================================================
-edge splits                 widths and heights ending on 8 samples
-                            (1920x1080, 200x120) with implicit splits
-all-4x4 noise               cycles per CTU on 10-bit noise at QP 22 with depth
-                            range {3,4}, and the nominal count never below the
-                            measured cycles
-second 64x64 candidate      flat and gradient content with range {0,1} where
-                            the second 64x64 candidate wins
 rough search time           tpz_rmd cycles per CTU with the largest caps
 mixed quadrant              planar and DC scored beside angular seeds, and
                             the quality run against exhaustive search
-8x8 transform split         cycles per CTU with ranges {3,4} and {2,3} on
-                            textured content
 early skip scale            the skip test on cost sets that differ only in
                             scale gives the same decision
 boundary idle               lane idle at picture boundaries, between smooth
@@ -83,6 +249,6 @@ row QP                      early, on-time, late, out-of-order and
 abort                       abort at every stage, during an abort, with a
                             PUSH, and with one stream's packet finished and
                             the other's open, then a bit-exact picture
-reset                       reset in mid-traffic and an access in the first
-                            cycle after it
+nominal against cycles      the nominal count of each CTU never below its
+                            measured cycles
 ==========================  ==================================================

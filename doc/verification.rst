@@ -119,8 +119,8 @@ Coverage
 
 ``make coverage`` builds the top-level testbench a second time with
 ``--coverage-line`` and ``--coverage-user``, in ``build/coverage``, and runs
-the top-level test list with every test writing its own data file. ``dv/scripts/coverage_report.py``
-merges the files with ``verilator_coverage`` and counts the line and branch
+the tests of the top-level list that ``make test`` runs, with every test
+writing its own data file. ``dv/scripts/coverage_report.py`` merges the files with ``verilator_coverage`` and counts the line and branch
 points of the RTL. Points in ``rtl/chk`` and outside ``rtl`` are not counted.
 A point in a module with several instances counts as covered when any
 instance reaches it. The target fails below 90% of the line points or of the
@@ -214,4 +214,6 @@ What was not run
 ----------------
 
 Toggle coverage is not measured. The mutants of tpz_pre and tpz_rmd are not
-run.
+run. Coverage and the mutants have not been run again since the full search
+replaced the 16x16 DC path, so the figures and the two exclusions above
+describe the earlier build.

@@ -3,22 +3,53 @@
 set -euo pipefail
 
 out_dir=${1:-build/pics}
+set_name=${2:-test}
 mkdir -p "$out_dir"
 command -v ffmpeg >/dev/null || { echo "gen_pictures: ffmpeg not found" >&2; exit 1; }
 
+noise="format=yuv420p10le,geq=lum='random(1)*1023':cb='random(2)*1023':cr='random(3)*1023'"
+
+# Exactly 512 in 10 bits and 128 in 8 bits, the value every reference takes when none is available
+mid="format=yuv420p10le,geq=lum=512:cb=512:cr=512"
+
+# Smooth content around mid-level: a shallow diagonal ramp, a saddle and a diagonal ripple
+ramp="format=yuv420p10le,geq=lum='448+X+Y/2':cb='512+X/4':cr='512-Y/4'"
+saddle="format=yuv420p10le,geq=lum='512+X*Y/64':cb='512+X/8':cr='512-Y/8'"
+ripple="format=yuv420p10le,geq=lum='512+30*sin(X/4+Y/8)':cb='512+X/8':cr='512-Y/8'"
+
 # name, size, lavfi source graph
 # Every random source has a fixed seed or fixed points, so the files are the same on every run
-pictures=(
+test_pictures=(
   "testsrc2 64x64 testsrc2=size=64x64"
   "flat 64x64 color=c=0x808080:size=64x64"
   "smpte 128x64 smptehdbars=size=128x64"
   "mandel 64x128 mandelbrot=size=64x128"
   "life 208x112 life=size=208x112:mold=10:ratio=0.4:seed=7,format=gray,format=yuv444p"
   "cellauto 128x128 cellauto=size=128x128:rule=30:seed=3"
-  "noise 352x288 color=size=352x288,format=yuv420p10le,geq=lum='random(1)*1023':cb='random(2)*1023':cr='random(3)*1023'"
-  "noise 64x64 color=size=64x64,format=yuv420p10le,geq=lum='random(1)*1023':cb='random(2)*1023':cr='random(3)*1023'"
+  "noise 352x288 color=size=352x288,$noise"
+  "noise 64x64 color=size=64x64,$noise"
+  "noise 128x128 color=size=128x128,$noise"
+  "noise 256x128 color=size=256x128,$noise"
+  "noise 200x120 color=size=200x120,$noise"
   "gradients 1280x720 gradients=size=1280x720:x0=100:y0=50:x1=1200:y1=700:c0=0x1040c0:c1=0xf0a020:c2=0x30e060:nb_colors=3:speed=0,noise=alls=12:allf=u:all_seed=5"
+  "mid 64x64 color=size=64x64,$mid"
+  "mid 200x120 color=size=200x120,$mid"
+  "ramp 128x64 color=size=128x64,$ramp"
+  "saddle 256x128 color=size=256x128,$saddle"
+  "ripple 256x128 color=size=256x128,$ripple"
+  "mandel 200x120 mandelbrot=size=200x120"
 )
+
+perf_pictures=(
+  "mandel 1920x1080 mandelbrot=size=1920x1080"
+  "noise 3840x2160 color=size=3840x2160,$noise"
+)
+
+if [[ $set_name == perf ]]; then
+  pictures=("${perf_pictures[@]}")
+else
+  pictures=("${test_pictures[@]}")
+fi
 
 for entry in "${pictures[@]}"; do
   read -r name size graph <<<"$entry"

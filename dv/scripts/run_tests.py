@@ -12,6 +12,7 @@ import sys
 import time
 
 HASH_LINE = re.compile(r"^stream hash syn ([0-9a-f]+) rec ([0-9a-f]+)$", re.M)
+MEASURE_LINE = re.compile(r"^(measure|target): (.*)$", re.M)
 
 
 def parse_list(path, build):
@@ -28,6 +29,7 @@ def parse_list(path, build):
             options = dict(word.split("=", 1) for word in words[1:])
             tests.append({
                 "name": words[0],
+                "set": options.get("set", "test"),
                 "same": options.get("same"),
                 "timeout": float(options.get("timeout", 0)) or None,
                 "argv": shlex.split(command.replace("{build}", build)),
@@ -39,27 +41,27 @@ def run_one(test, log_dir, default_timeout):
     start = time.monotonic()
     log_path = os.path.join(log_dir, test["name"] + ".log")
     timeout = test["timeout"] or default_timeout
-    try:
-        result = subprocess.run(test["argv"], stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                                text=True, errors="replace", timeout=timeout)
-        output, code = result.stdout, result.returncode
-        reason = None if code == 0 else f"exit code {code}"
-    except subprocess.TimeoutExpired as expired:
-        output = expired.stdout or ""
-        if isinstance(output, bytes):
-            output = output.decode(errors="replace")
-        code, reason = -1, f"timed out after {timeout:.0f} s"
-    except OSError as failure:
-        output, code, reason = "", -1, f"cannot run: {failure}"
-
+    # Output goes straight to the log, so a long run can be followed while it works
     with open(log_path, "w") as log:
-        log.write(output)
+        try:
+            result = subprocess.run(test["argv"], stdout=log, stderr=subprocess.STDOUT,
+                                    timeout=timeout)
+            code = result.returncode
+            reason = None if code == 0 else f"exit code {code}"
+        except subprocess.TimeoutExpired:
+            code, reason = -1, f"timed out after {timeout:.0f} s"
+        except OSError as failure:
+            code, reason = -1, f"cannot run: {failure}"
+    with open(log_path, errors="replace") as log:
+        output = log.read()
 
     # A zero exit code without the testbench's own PASS line is still a failure
     if reason is None and not re.search(r"^PASS", output, re.M):
         reason = "no PASS line"
     match = HASH_LINE.search(output)
+    measures = [m.group(2) for m in MEASURE_LINE.finditer(output)]
     return {
+        "measures": measures,
         "test": test,
         "passed": reason is None,
         "reason": reason,
@@ -77,12 +79,14 @@ def main():
     parser.add_argument("--jobs", type=int, default=1)
     parser.add_argument("--timeout", type=float, default=600.0, help="seconds per test")
     parser.add_argument("--filter", default="*", help="glob on test names")
+    parser.add_argument("--set", default="test", help="run the tests of this set= only")
     parser.add_argument("--logs", help="log folder, build/logs by default")
     args = parser.parse_args()
 
     tests = []
     for path in args.lists:
-        tests += [t for t in parse_list(path, args.build) if fnmatch.fnmatch(t["name"], args.filter)]
+        tests += [t for t in parse_list(path, args.build)
+                  if t["set"] == args.set and fnmatch.fnmatch(t["name"], args.filter)]
     log_dir = args.logs or os.path.join(args.build, "logs")
     os.makedirs(log_dir, exist_ok=True)
 
@@ -99,10 +103,13 @@ def main():
                 print(f"PASS {name} ({result['seconds']:.1f} s)", flush=True)
             else:
                 failed += 1
-                print(f"FAIL {name}: {result['reason']}, log {result['log']}", flush=True)
+                print(f"FAIL {name} ({result['seconds']:.1f} s): {result['reason']}, "
+                      f"log {result['log']}", flush=True)
                 errors = [l for l in result["output"].splitlines() if l.startswith(("ERROR", "FAIL"))]
                 for line in errors[:8]:
                     print(f"    {line}")
+            for line in result["measures"]:
+                print(f"    {line}", flush=True)
 
     # Runs of one group must give the same streams
     groups = {}

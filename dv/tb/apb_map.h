@@ -26,6 +26,16 @@ constexpr uint32_t kBaseCbHi = 0x05c;
 constexpr uint32_t kBaseCrLo = 0x060;
 constexpr uint32_t kBaseCrHi = 0x064;
 constexpr uint32_t kStride = 0x068;
+constexpr uint32_t kPicSearch = 0x06c;
+constexpr uint32_t kPicRmdCap = 0x070;
+constexpr uint32_t kPicRdoCount = 0x074;
+constexpr uint32_t kPicGuard = 0x078;
+
+// Reset values of the search settings
+constexpr uint32_t kPicSearchReset = 0x00000140;
+constexpr uint32_t kPicRmdCapReset = 0x000aaaaa;
+constexpr uint32_t kPicRdoCountReset = 0x000002fe;
+constexpr uint32_t kPicGuardReset = 0x0a8c0960;
 
 // Rate table banks
 constexpr uint32_t kTableBank[2] = {0x400, 0x800};

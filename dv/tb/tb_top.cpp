@@ -1,5 +1,6 @@
 // Top-level testbench for tpz_top, checked beat by beat against the C++ model
 #include <algorithm>
+#include <chrono>
 #include <cmath>
 #include <cstdarg>
 #include <cstdint>
@@ -16,7 +17,9 @@
 #include "axi_memory.h"
 #include "picture.h"
 #include "stream_sink.h"
+#include "syntax_view.h"
 #include "tpz_model.h"
+#include "units.h"
 
 namespace {
 
@@ -31,6 +34,7 @@ struct PictureSpec {
   uint32_t stride_y = 0, stride_c = 0;
   int id = -1;
   int after = 0;
+  tb::SearchSettings search = tb::SearchSettings::reset_values();
 };
 
 struct PictureRun {
@@ -45,6 +49,16 @@ struct PictureRun {
   uint64_t push_cycle = 0;
   uint64_t done_cycle[2] = {0, 0};
   bool released = false;
+
+  // Per CTU, from the syntax stream
+  std::vector<uint64_t> syn_cycle;
+  std::vector<uint32_t> nominal;
+  std::vector<uint8_t> guards;
+  int coded_tu_splits = 0;
+  std::unique_ptr<tb::ModeMap> modes;
+
+  // Candidate store entry of the 64x64 PU of every CTU, with --expect-second64
+  std::vector<std::vector<int>> root_candidates;
 };
 
 struct Options {
@@ -58,7 +72,17 @@ struct Options {
   uint64_t reset_at = 0;
   bool apb_errors = false;
   bool verbose = false;
+  bool expect_flat = false;
+  bool expect_second64 = false;
+  int expect_guards = -1;
+  int expect_tu_split = -1;
+  double period_budget = 0;
+  double ctu_budget = 0;
+  int progress = 0;
 };
+
+constexpr uint8_t kGuardSplit = 1;
+constexpr uint8_t kGuardFallback = 2;
 
 struct ResetRequest {};
 
@@ -117,7 +141,8 @@ uint64_t header_beat(const PictureRun& run, int cx, int cy) {
   return uint64_t(1) << 60 | uint64_t(run.config.pic_id) << 44 | uint64_t(cx) << 38 |
          uint64_t(cy) << 32 | uint64_t(run.spec.qp) << 26 | uint64_t(run.tag) << 22 |
          uint64_t(first) << 21 | uint64_t(last) << 20 | uint64_t(run.spec.bd10) << 19 |
-         uint64_t(run.spec.cb_offset & 31) << 14 | uint64_t(run.spec.cr_offset & 31) << 9;
+         uint64_t(run.spec.cb_offset & 31) << 14 | uint64_t(run.spec.cr_offset & 31) << 9 |
+         uint64_t(run.spec.search.strong_smooth) << 8;
 }
 
 class Harness {
@@ -159,8 +184,11 @@ class Harness {
   void push(PictureRun& run);
   void collect();
   void check_packet(int stream, const std::vector<tpz::Beat>& packet);
+  void check_syntax(PictureRun& run, int cx, int cy, const std::vector<tpz::Beat>& packet);
+  void find_root_candidates(PictureRun& run);
   void finish_picture(PictureRun& run);
   void report();
+  void summarize();
   void error(const char* format, ...) __attribute__((format(printf, 2, 3)));
 
   Options options_;
@@ -176,6 +204,9 @@ class Harness {
   int last_pushed_ = -1;
   uint64_t cycle_ = 0;
   int errors_ = 0;
+  int ctus_seen_ = 0;
+  int second64_wins_ = 0;
+  std::chrono::steady_clock::time_point start_ = std::chrono::steady_clock::now();
 
   // APB signals driven in the coming cycle and the reply seen at its edge
   bool psel_ = false, penable_ = false, pwrite_ = false;
@@ -291,6 +322,17 @@ void Harness::check_identity() {
   if (id != 0x54505A31) error("ID reads 0x%08x", id);
   if (version != 0x00010000) error("VERSION reads 0x%08x", version);
   if (status != apb::kStatusIdle) error("STATUS after reset reads 0x%08x", status);
+
+  const uint32_t search_registers[4][2] = {{apb::kPicSearch, apb::kPicSearchReset},
+                                           {apb::kPicRmdCap, apb::kPicRmdCapReset},
+                                           {apb::kPicRdoCount, apb::kPicRdoCountReset},
+                                           {apb::kPicGuard, apb::kPicGuardReset}};
+  for (const auto& entry : search_registers) {
+    uint32_t value = apb_read(entry[0]);
+    if (value != entry[1])
+      error("register 0x%03x reads 0x%08x after reset, expected 0x%08x", entry[0], value,
+            entry[1]);
+  }
 }
 
 // An unmapped access, then PUSHes of an empty queue that break one rule each
@@ -301,7 +343,7 @@ void Harness::check_apb_errors() {
   if (!(apb_read(apb::kIrqStatus) & apb::kIrqUnmapped)) error("unmapped read left UNMAPPED clear");
 
   apb_write(apb::kPicId, 0x1234);
-  apb_write(apb::kPicSize, 72 | 64 << 16);
+  apb_write(apb::kPicSize, 68 | 64 << 16);
   apb_write(apb::kPicFormat, 1);
   apb_write(apb::kPicQp, 32);
   apb_write(apb::kStride, 128 | 64 << 16);
@@ -310,6 +352,24 @@ void Harness::check_apb_errors() {
   apb_write(apb::kPicSize, 64 | 64 << 16);
   apb_write(apb::kBaseYLo, 0x20);
   push_refused(4, 4);
+
+  // Search settings out of range, each refused as a bad geometry ahead of the bad layout
+  const tb::SearchSettings good = tb::SearchSettings::reset_values();
+  const uint32_t bad_search[][2] = {
+      {apb::kPicSearch, 0x00000123},     // DEPTH_MIN 3 above DEPTH_MAX 2
+      {apb::kPicSearch, 0x00000150},     // DEPTH_MAX 5
+      {apb::kPicRmdCap, 0x000aa0aa},     // RMD_CAP[2] 0
+      {apb::kPicRmdCap, 0x000baaaa},     // RMD_CAP[4] 11
+      {apb::kPicRdoCount, 0x000002ff},   // RDO_COUNT[0] 3
+      {apb::kPicRdoCount, 0x000003fe},   // RDO_COUNT[4] 3
+      {apb::kPicRdoCount, 0x000002f2}};  // RDO_COUNT[1] 0
+  for (const auto& bad : bad_search) {
+    apb_write(bad[0], bad[1]);
+    push_refused(3, 3);
+    apb_write(apb::kPicSearch, good.search_word());
+    apb_write(apb::kPicRmdCap, good.cap_word());
+    apb_write(apb::kPicRdoCount, good.count_word());
+  }
 
   apb_write(apb::kIrqStatus, apb::kIrqPushRefused | apb::kIrqUnmapped);
   if (apb_read(apb::kIrqStatus) != 0) error("IRQ_STATUS not cleared by its W1C write");
@@ -410,6 +470,16 @@ void Harness::prepare(PictureRun& run, int index) {
   config.base_cr = run.layout.base_cr;
   config.stride_y = run.layout.stride_y;
   config.stride_c = run.layout.stride_c;
+  config.depth_min = spec.search.depth_min;
+  config.depth_max = spec.search.depth_max;
+  config.tu_split = spec.search.tu_split;
+  config.strong_smooth = spec.search.strong_smooth;
+  for (int d = 0; d < tb::kDepths; ++d) {
+    config.rmd_cap[d] = spec.search.rmd_cap[d];
+    config.rdo_count[d] = spec.search.rdo_count[d];
+  }
+  config.guard_split = spec.search.guard_split;
+  config.guard_fallback = spec.search.guard_fallback;
   run.ctus = int(((spec.width + 63) / 64) * ((spec.height + 63) / 64));
 }
 
@@ -446,6 +516,11 @@ void Harness::push(PictureRun& run) {
   apb_write(apb::kBaseCrLo, uint32_t(config.base_cr));
   apb_write(apb::kBaseCrHi, uint32_t(config.base_cr >> 32));
   apb_write(apb::kStride, config.stride_y | config.stride_c << 16);
+  const tb::SearchSettings& search = run.spec.search;
+  apb_write(apb::kPicSearch, search.search_word());
+  apb_write(apb::kPicRmdCap, search.cap_word());
+  apb_write(apb::kPicRdoCount, search.count_word());
+  apb_write(apb::kPicGuard, search.guard_word());
 
   // The lowest free ring entry becomes the tag
   int tag = 0;
@@ -467,6 +542,8 @@ void Harness::push(PictureRun& run) {
   if (int(run.expected.size()) != run.ctus)
     error("model returned %zu CTUs for picture 0x%04x, expected %d", run.expected.size(),
           config.pic_id, run.ctus);
+  run.modes = std::make_unique<tb::ModeMap>(config.width, config.height);
+  if (options_.expect_second64) find_root_candidates(run);
 
   bool refused = false;
   run.push_cycle = cycle_;
@@ -531,9 +608,11 @@ void Harness::check_packet(int stream, const std::vector<tpz::Beat>& packet) {
     if (packet.size() != beats)
       error("reconstruction picture 0x%04x CTU (%d,%d): %zu beats, expected %zu",
             run.config.pic_id, cx, cy, packet.size(), beats);
-  } else if ((packet.back().data >> 60) != 0xf) {
-    error("syntax picture 0x%04x CTU (%d,%d): last beat 0x%016llx is not a trailer",
-          run.config.pic_id, cx, cy, (unsigned long long)packet.back().data);
+  } else {
+    if ((packet.back().data >> 60) != 0xf)
+      error("syntax picture 0x%04x CTU (%d,%d): last beat 0x%016llx is not a trailer",
+            run.config.pic_id, cx, cy, (unsigned long long)packet.back().data);
+    check_syntax(run, cx, cy, packet);
   }
 
   // Model comparison
@@ -565,6 +644,88 @@ void Harness::check_packet(int stream, const std::vector<tpz::Beat>& packet) {
     if (!run.seen[kSyn].empty() && int(run.seen[kSyn].size()) == run.ctus &&
         int(run.seen[kRec].size()) == run.ctus)
       finish_picture(run);
+  }
+}
+
+// Own reading of the records: framing, statistics, depth range and the expectations of the test
+void Harness::check_syntax(PictureRun& run, int cx, int cy, const std::vector<tpz::Beat>& packet) {
+  tb::SyntaxView view = tb::read_syntax(packet);
+  uint16_t id = run.config.pic_id;
+  if (!view.error.empty())
+    error("syntax picture 0x%04x CTU (%d,%d): %s", id, cx, cy, view.error.c_str());
+
+  run.syn_cycle.push_back(cycle_);
+  run.nominal.push_back(view.nominal);
+  run.guards.push_back(uint8_t((view.split_guard ? kGuardSplit : 0) |
+                               (view.fallback_guard ? kGuardFallback : 0)));
+  run.coded_tu_splits += view.coded_tu_splits;
+  std::vector<int> cu_modes;
+  if (run.modes) cu_modes = run.modes->decode(view.cus, cx, cy);
+  if (options_.progress && ++ctus_seen_ % options_.progress == 0) {
+    std::chrono::duration<double> elapsed = std::chrono::steady_clock::now() - start_;
+    std::printf("progress %d CTUs at cycle %llu after %.0f s\n", ctus_seen_,
+                (unsigned long long)cycle_, elapsed.count());
+    std::fflush(stdout);
+  }
+
+  const tb::SearchSettings& search = run.spec.search;
+  for (const tb::CuRecord& cu : view.cus) {
+    std::string fault = tb::check_cu_depth(cu, cx, cy, run.spec.width, run.spec.height, search);
+    if (!fault.empty())
+      error("syntax picture 0x%04x CTU (%d,%d) CU at (%d,%d) size %d: %s", id, cx, cy, cu.x,
+            cu.y, 1 << cu.log2_size, fault.c_str());
+  }
+  if (!search.tu_split && view.coded_tu_splits)
+    error("syntax picture 0x%04x CTU (%d,%d): %d transform splits with TU_SPLIT clear", id, cx,
+          cy, view.coded_tu_splits);
+
+  // Flat mid-level content predicts exactly in every mode, so only the rates decide. Every list
+  // then starts with planar and DC in some order, and the cheapest split, partition and chroma
+  // choices are the largest CU, 2Nx2N unless DEPTH_MIN is 4, and the derived mode. Below QP 22
+  // the chroma mode costs can round to a tie, which index 0 wins, so flat tests use QP 22 and up.
+  if (options_.expect_flat) {
+    if (view.residuals)
+      error("flat picture 0x%04x CTU (%d,%d): %d residual records", id, cx, cy, view.residuals);
+    for (size_t i = 0; i < view.cus.size() && i < cu_modes.size(); ++i) {
+      const tb::CuRecord& cu = view.cus[i];
+      int log2 = tb::largest_log2(cu, cx, cy, run.spec.width, run.spec.height, search);
+      bool nxn = search.depth_min == 4;
+      if (cu.nxn != nxn || cu.log2_size != log2 || cu_modes[i] > 1 || !cu.prev_flag[0] ||
+          cu.chroma_index != 4) {
+        error("flat picture 0x%04x CTU (%d,%d) CU at (%d,%d): size %d%s, mode %d, prev flag %d, "
+              "chroma %d, expected the largest size %d, planar or DC as an MPM and chroma 4",
+              id, cx, cy, cu.x, cu.y, 1 << cu.log2_size, cu.nxn ? " NxN" : "", cu_modes[i],
+              cu.prev_flag[0], cu.chroma_index, 1 << log2);
+        break;
+      }
+    }
+  }
+
+  // A 64x64 CU coded with the second candidate of its store entry
+  size_t k = size_t(cy) * ((run.spec.width + 63) / 64) + size_t(cx);
+  if (k < run.root_candidates.size() && run.root_candidates[k].size() > 1) {
+    for (size_t i = 0; i < view.cus.size() && i < cu_modes.size(); ++i)
+      if (view.cus[i].log2_size == 6 && cu_modes[i] == run.root_candidates[k][1]) {
+        std::printf("second 64x64 candidate, mode %d over %d, wins in picture 0x%04x CTU (%d,%d)\n",
+                    cu_modes[i], run.root_candidates[k][0], id, cx, cy);
+        ++second64_wins_;
+      }
+  }
+}
+
+// Rough search of the model, for the store entry of every CTU's 64x64 PU
+void Harness::find_root_candidates(PictureRun& run) {
+  const tb::Picture& picture = run.picture;
+  tpz::Plane luma(int(picture.width), int(picture.height));
+  for (size_t i = 0; i < picture.luma.size(); ++i)
+    luma.samples[i] = tb::convert_sample(picture.luma[i], picture.planar8, run.spec.bd10);
+  std::vector<tpz::RoughCtu> rough =
+      tpz::rough_search_picture(run.config, tables_[run.config.bank], luma);
+  for (const tpz::RoughCtu& ctu : rough) {
+    const tpz::RoughPu& root = ctu.pus[0];
+    std::vector<int> modes;
+    if (root.searched) modes.assign(root.modes.begin(), root.modes.begin() + root.count);
+    run.root_candidates.push_back(modes);
   }
 }
 
@@ -608,25 +769,112 @@ void Harness::finish_picture(PictureRun& run) {
 }
 
 void Harness::report() {
-  std::printf("picture  id      size        format   bd  qp  tag  CTUs  push      done      "
-              "cycles/CTU\n");
+  std::printf("ctu  picture  index  column  row  syntax done  period  nominal  guards\n");
+  for (size_t i = 0; i < runs_.size(); ++i) {
+    const PictureRun& run = runs_[i];
+    int columns = int((run.spec.width + 63) / 64);
+    for (size_t k = 0; k < run.syn_cycle.size(); ++k) {
+      uint64_t period = k ? run.syn_cycle[k] - run.syn_cycle[k - 1] : 0;
+      std::printf("ctu  %-7zu  %5zu  %6zu  %3zu  %11llu  %6llu  %7u  %s%s\n", i, k, k % columns,
+                  k / columns, (unsigned long long)run.syn_cycle[k], (unsigned long long)period,
+                  run.nominal[k], run.guards[k] & kGuardSplit ? "S" : "-",
+                  run.guards[k] & kGuardFallback ? "F" : "-");
+    }
+  }
+
+  std::printf("picture  id      size        format   bd  qp  depth  tag  CTUs  push      done      "
+              "cycles/CTU  period  nominal max/mean\n");
   uint64_t previous_done = 0;
   for (size_t i = 0; i < runs_.size(); ++i) {
     const PictureRun& run = runs_[i];
     uint64_t done = std::max(run.done_cycle[kSyn], run.done_cycle[kRec]);
     uint64_t start = std::max(run.push_cycle, previous_done);
     double per_ctu = run.released ? double(done - start) / run.ctus : 0.0;
-    std::printf("%-7zu  0x%04x  %4ux%-4u   %-7s  %2d  %2d  %3d  %4d  %-8llu  %-8llu  %.0f\n", i,
-                run.config.pic_id, run.spec.width, run.spec.height,
+    size_t seen = run.syn_cycle.size();
+    double period =
+        seen > 1 ? double(run.syn_cycle.back() - run.syn_cycle.front()) / double(seen - 1) : 0;
+    uint32_t nominal_max = 0;
+    double nominal_sum = 0;
+    for (uint32_t nominal : run.nominal) {
+      nominal_max = std::max(nominal_max, nominal);
+      nominal_sum += nominal;
+    }
+    std::printf("%-7zu  0x%04x  %4ux%-4u   %-7s  %2d  %2d  %d-%d    %3d  %4d  %-8llu  %-8llu  "
+                "%10.0f  %6.0f  %u/%.0f\n",
+                i, run.config.pic_id, run.spec.width, run.spec.height,
                 run.spec.planar8 ? "planar8" : "p010", run.spec.bd10 ? 10 : 8, run.spec.qp,
-                run.tag, run.ctus, (unsigned long long)run.push_cycle, (unsigned long long)done,
-                per_ctu);
+                run.spec.search.depth_min, run.spec.search.depth_max, run.tag, run.ctus,
+                (unsigned long long)run.push_cycle, (unsigned long long)done, per_ctu, period,
+                nominal_max, seen ? nominal_sum / seen : 0.0);
     previous_done = done;
   }
   std::printf("max bursts outstanding %zu, beats read %llu\n", memory_.max_outstanding_seen(),
               (unsigned long long)memory_.beats_delivered());
   std::printf("stream hash syn %016llx rec %016llx\n", (unsigned long long)sinks_[kSyn].hash(),
               (unsigned long long)sinks_[kRec].hash());
+}
+
+// Whole-test figures, the budgets and the expectations on guards and transform splits
+void Harness::summarize() {
+  uint64_t busy = 0, previous_done = 0, period_cycles = 0, period_max = 0;
+  int ctus = 0, periods = 0, nominal_count = 0, tu_splits = 0;
+  int guard_count[2] = {0, 0};
+  uint32_t nominal_max = 0;
+  double nominal_sum = 0;
+  for (const PictureRun& run : runs_) {
+    uint64_t done = std::max(run.done_cycle[kSyn], run.done_cycle[kRec]);
+    if (run.released) {
+      busy += done - std::max(run.push_cycle, previous_done);
+      ctus += run.ctus;
+    }
+    previous_done = done;
+    for (size_t k = 1; k < run.syn_cycle.size(); ++k) {
+      uint64_t period = run.syn_cycle[k] - run.syn_cycle[k - 1];
+      period_cycles += period;
+      period_max = std::max(period_max, period);
+      ++periods;
+    }
+    for (size_t k = 0; k < run.nominal.size(); ++k) {
+      nominal_max = std::max(nominal_max, run.nominal[k]);
+      nominal_sum += run.nominal[k];
+      ++nominal_count;
+      guard_count[0] += (run.guards[k] & kGuardSplit) != 0;
+      guard_count[1] += (run.guards[k] & kGuardFallback) != 0;
+    }
+    tu_splits += run.coded_tu_splits;
+  }
+  double per_ctu = ctus ? double(busy) / ctus : 0;
+  double period = periods ? double(period_cycles) / periods : 0;
+  std::printf("measure: cycles/CTU %.0f, period mean %.0f max %llu, nominal max %u mean %.0f, "
+              "guards split %d fallback %d of %d CTUs, transform splits %d\n",
+              per_ctu, period, (unsigned long long)period_max, nominal_max,
+              nominal_count ? nominal_sum / nominal_count : 0.0, guard_count[0], guard_count[1],
+              nominal_count, tu_splits);
+
+  if (options_.ctu_budget > 0) {
+    std::printf("target: %.0f cycles per CTU from push to last beat against %.0f\n", per_ctu,
+                options_.ctu_budget);
+    if (!ctus || per_ctu > options_.ctu_budget)
+      error("%.0f cycles per CTU, over the budget of %.0f", per_ctu, options_.ctu_budget);
+  }
+  if (options_.period_budget > 0) {
+    std::printf("target: period %.0f cycles per CTU against %.0f\n", period,
+                options_.period_budget);
+    if (!periods || period > options_.period_budget)
+      error("period of %.0f cycles per CTU, over the budget of %.0f", period,
+            options_.period_budget);
+  }
+
+  int guards_seen = (guard_count[0] ? kGuardSplit : 0) | (guard_count[1] ? kGuardFallback : 0);
+  if (options_.expect_guards >= 0 && guards_seen != options_.expect_guards)
+    error("guard levels reached in %d and %d CTUs, expected split %s and fallback %s",
+          guard_count[0], guard_count[1], options_.expect_guards & kGuardSplit ? "reached" : "not",
+          options_.expect_guards & kGuardFallback ? "reached" : "not");
+  if (options_.expect_tu_split == 1 && !tu_splits) error("no transform split was coded");
+  if (options_.expect_tu_split == 0 && tu_splits)
+    error("%d transform splits coded, expected none", tu_splits);
+  if (options_.expect_second64 && !second64_wins_)
+    error("no 64x64 CU took the second candidate of its store entry");
 }
 
 void Harness::encode_all() {
@@ -682,6 +930,12 @@ void Harness::restart() {
     run.push_cycle = 0;
     run.done_cycle[kSyn] = run.done_cycle[kRec] = 0;
     run.released = false;
+    run.syn_cycle.clear();
+    run.nominal.clear();
+    run.guards.clear();
+    run.coded_tu_splits = 0;
+    run.modes.reset();
+    run.root_candidates.clear();
   }
 }
 
@@ -729,13 +983,30 @@ int Harness::run() {
   errors_ += memory_.faults() + sinks_[kSyn].faults() + sinks_[kRec].faults();
 
   report();
+  summarize();
   std::printf("%s: %d errors in %llu cycles\n", errors_ ? "FAIL" : "PASS", errors_,
               (unsigned long long)cycle_);
+  std::printf("%d passed, %d failed\n", errors_ ? 0 : 1, errors_ ? 1 : 0);
   return errors_ ? 1 : 0;
 }
 
+std::vector<int> parse_list(const std::string& text) {
+  std::vector<int> values;
+  size_t start = 0;
+  for (;;) {
+    size_t comma = text.find(',', start);
+    values.push_back(std::stoi(text.substr(start, comma - start)));
+    if (comma == std::string::npos) break;
+    start = comma + 1;
+  }
+  return values;
+}
+
 // --pic FILE:FORMAT:BD:QP:WxH[:bank=B][:cb=O][:cr=O][:stride=S][:stride_c=S][:id=N][:after=N]
-// where after=N holds the PUSH until N pictures have been released
+//       [:depth=MIN-MAX][:tu_split=0|1][:strong_smooth=0|1][:rmd_cap=C[,C...]]
+//       [:rdo_count=N[,N...]][:guard_split=N][:guard_fallback=N]
+// where after=N holds the PUSH until N pictures have been released, and a list of one value
+// sets every depth
 PictureSpec parse_picture(const std::string& text) {
   std::vector<std::string> fields;
   size_t start = 0;
@@ -756,11 +1027,30 @@ PictureSpec parse_picture(const std::string& text) {
   spec.qp = std::stoi(fields[3]);
   if (std::sscanf(fields[4].c_str(), "%ux%u", &spec.width, &spec.height) != 2)
     throw std::runtime_error("bad size " + fields[4]);
+  tb::SearchSettings& search = spec.search;
   for (size_t i = 5; i < fields.size(); ++i) {
     size_t equals = fields[i].find('=');
     std::string key = fields[i].substr(0, equals);
-    long value = std::stol(fields[i].substr(equals + 1), nullptr, 0);
-    if (key == "bank") spec.bank = int(value);
+    std::string text_value = fields[i].substr(equals + 1);
+    if (key == "depth") {
+      if (std::sscanf(text_value.c_str(), "%d-%d", &search.depth_min, &search.depth_max) != 2)
+        throw std::runtime_error("bad depth range " + text_value);
+      continue;
+    }
+    if (key == "rmd_cap" || key == "rdo_count") {
+      int* list = key == "rmd_cap" ? search.rmd_cap : search.rdo_count;
+      std::vector<int> values = parse_list(text_value);
+      if (values.size() != 1 && values.size() != size_t(tb::kDepths))
+        throw std::runtime_error(key + " takes one value or five");
+      for (int d = 0; d < tb::kDepths; ++d) list[d] = values[values.size() == 1 ? 0 : d];
+      continue;
+    }
+    long value = std::stol(text_value, nullptr, 0);
+    if (key == "tu_split") search.tu_split = value != 0;
+    else if (key == "strong_smooth") search.strong_smooth = value != 0;
+    else if (key == "guard_split") search.guard_split = uint32_t(value);
+    else if (key == "guard_fallback") search.guard_fallback = uint32_t(value);
+    else if (key == "bank") spec.bank = int(value);
     else if (key == "cb") spec.cb_offset = int(value);
     else if (key == "cr") spec.cr_offset = int(value);
     else if (key == "stride") spec.stride_y = uint32_t(value);
@@ -793,6 +1083,20 @@ Options parse_options(int argc, char** argv) {
     else if (arg == "--reset-at") options.reset_at = std::stoull(value());
     else if (arg == "--apb-errors") options.apb_errors = true;
     else if (arg == "--verbose") options.verbose = true;
+    else if (arg == "--expect-flat") options.expect_flat = true;
+    else if (arg == "--expect-second64") options.expect_second64 = true;
+    else if (arg == "--expect-tu-split") options.expect_tu_split = std::stoi(value());
+    else if (arg == "--period-budget") options.period_budget = std::stod(value());
+    else if (arg == "--ctu-budget") options.ctu_budget = std::stod(value());
+    else if (arg == "--progress") options.progress = std::stoi(value());
+    else if (arg == "--expect-guards") {
+      std::string which = value();
+      if (which == "none") options.expect_guards = 0;
+      else if (which == "split") options.expect_guards = kGuardSplit;
+      else if (which == "fallback") options.expect_guards = kGuardFallback;
+      else if (which == "both") options.expect_guards = kGuardSplit | kGuardFallback;
+      else throw std::runtime_error("--expect-guards takes none, split, fallback or both");
+    }
     else throw std::runtime_error("unknown option " + arg);
   }
   if (options.pictures.empty()) throw std::runtime_error("no --pic given");
@@ -815,6 +1119,7 @@ int main(int argc, char** argv) {
     return status;
   } catch (const std::exception& failure) {
     std::printf("FAIL: %s\n", failure.what());
+    std::printf("0 passed, 1 failed\n");
     return 2;
   }
 }

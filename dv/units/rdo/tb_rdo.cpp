@@ -1,13 +1,11 @@
 // Unit testbench for tpz_rdo, checked against the reference model
 #include <algorithm>
 #include <array>
-#include <cstdarg>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
 #include <deque>
 #include <map>
-#include <memory>
 #include <random>
 #include <string>
 #include <vector>
@@ -18,20 +16,17 @@
 #include "common.h"
 #include "predict.h"
 #include "tpz_model.h"
+#include "unit_bench.h"
 #include "units.h"
 
 namespace {
 
-constexpr int kNumSlots = 5;
-constexpr int kSrcWords = 192;
-constexpr int kWordSamples = 32;
+using namespace unit_tb;
+
 constexpr int kMaxRefs = 129;
-constexpr int kSampleW = 10;
 constexpr int kFsWords = 384;
 constexpr int kFsCbBase = 256;
 constexpr int kFsCrBase = 320;
-constexpr int kMaxErrorLines = 16;
-constexpr int kMaxAssertions = 200;
 constexpr int kStuckCycles = 20000;
 
 // Chain latency limits by log2 size, job accept to result valid
@@ -45,21 +40,6 @@ int latency_limit(int log2_size) {
 }
 
 int beats(int log2_size) { return std::max(1, (1 << (2 * log2_size)) / 16); }
-
-// Bit fields of Verilator wide ports
-uint32_t get_field(const EData* words, int lsb, int width) {
-  uint64_t pair = words[lsb / 32];
-  if ((lsb % 32) + width > 32) pair |= uint64_t(words[lsb / 32 + 1]) << 32;
-  return uint32_t((pair >> (lsb % 32)) & ((uint64_t(1) << width) - 1));
-}
-
-void set_field(EData* words, int lsb, int width, uint32_t value) {
-  for (int bit = 0; bit < width; ++bit) {
-    EData& word = words[(lsb + bit) / 32];
-    const EData mask = EData(1) << ((lsb + bit) % 32);
-    word = ((value >> bit) & 1) ? (word | mask) : (word & ~mask);
-  }
-}
 
 struct Picture {
   int tag = 0;
@@ -260,17 +240,14 @@ struct ScratchWord {
   FsWord word;
 };
 
-class RdoBench {
+class RdoBench : public UnitBench<Vtpz_rdo_tb, RdoBench> {
  public:
   explicit RdoBench(VerilatedContext* context);
-  ~RdoBench() { dut_->final(); }
   bool run(const TestSpec& spec);
 
  private:
-  void error(const char* format, ...) __attribute__((format(printf, 2, 3)));
-  void cycle();
+  friend class UnitBench<Vtpz_rdo_tb, RdoBench>;
   void monitor();
-  void after_edge();
   void reset();
   void drive_idle();
   void clear_run_state();
@@ -296,16 +273,7 @@ class RdoBench {
   void check_result(int lane, const Job& job);
   void measure();
 
-  VerilatedContext* context_;
-  std::unique_ptr<Vtpz_rdo_tb> dut_;
-  int assertion_failures_ = 0;
-  int test_assertions_ = 0;
   LanePorts lanes_[2];
-  tpz::Tables tables_[2];
-  std::mt19937_64 rng_;
-  uint64_t cycle_ = 0;
-  int errors_ = 0;
-  bool in_reset_ = true;
   const TestSpec* spec_ = nullptr;
 
   // Plan of one test
@@ -327,8 +295,6 @@ class RdoBench {
   std::vector<int> accepted_order_[2];
   std::deque<int> open_commits_[2];
   std::array<std::array<ScratchWord, kFsWords>, 2> scratch_[2];
-  int slot_owner_[kNumSlots] = {-1, -1, -1, -1, -1};
-  int read_ctu_ = -1, read_addr_ = 0;
   bool held_valid_[2] = {false, false};
   std::vector<EData> held_payload_[2];
   int accepted_ = 0, delivered_ = 0, commits_done_ = 0, out_of_order_ = 0, paired_accepts_ = 0;
@@ -336,39 +302,29 @@ class RdoBench {
   int next_id_ = 0;
 };
 
-RdoBench::RdoBench(VerilatedContext* context) : context_(context), dut_(new Vtpz_rdo_tb(context)) {
+// Lane n of the harness, in LanePorts order
+#define RDO_LANE_PORTS(d, n)                                                                                         \
+  LanePorts{&d.job##n##_valid, &d.job##n##_ready, &d.job##n##_id, &d.job##n##_tag, &d.job##n##_comp, &d.job##n##_x4, \
+    &d.job##n##_y4, &d.job##n##_log2_size, &d.job##n##_mode, &d.job##n##_qp, &d.job##n##_chain,                      \
+    &d.job##n##_scratch, d.job##n##_refs.m_storage, &d.result##n##_valid, &d.result##n##_ready,                      \
+    &d.result##n##_id, &d.result##n##_cbf, &d.result##n##_sse, &d.result##n##_rate,                                  \
+    d.result##n##_bottom.m_storage, d.result##n##_right.m_storage, &d.commit##n##_valid, &d.commit##n##_ready,       \
+    &d.commit##n##_scratch, &d.commit##n##_comp, &d.commit##n##_x4, &d.commit##n##_y4,                               \
+    &d.commit##n##_log2_size, &d.commit##n##_fs_half, &d.commit##n##_done, &d.fs##n##_en, &d.fs##n##_half,           \
+    &d.fs##n##_addr, d.fs##n##_recon.m_storage, d.fs##n##_levels.m_storage}
+
+RdoBench::RdoBench(VerilatedContext* context) : UnitBench(context) {
   Vtpz_rdo_tb& d = *dut_;
-  lanes_[0] = {&d.job0_valid,       &d.job0_ready,    &d.job0_id,          &d.job0_tag,       &d.job0_comp,
-               &d.job0_x4,          &d.job0_y4,       &d.job0_log2_size,   &d.job0_mode,      &d.job0_qp,
-               &d.job0_chain,       &d.job0_scratch,      d.job0_refs.m_storage, &d.result0_valid, &d.result0_ready,
-               &d.result0_id,       &d.result0_cbf,   &d.result0_sse,      &d.result0_rate,   d.result0_bottom.m_storage,
-               d.result0_right.m_storage, &d.commit0_valid, &d.commit0_ready, &d.commit0_scratch, &d.commit0_comp,
-               &d.commit0_x4,       &d.commit0_y4,    &d.commit0_log2_size, &d.commit0_fs_half, &d.commit0_done,
-               &d.fs0_en,           &d.fs0_half,      &d.fs0_addr,         d.fs0_recon.m_storage, d.fs0_levels.m_storage};
-  lanes_[1] = {&d.job1_valid,       &d.job1_ready,    &d.job1_id,          &d.job1_tag,       &d.job1_comp,
-               &d.job1_x4,          &d.job1_y4,       &d.job1_log2_size,   &d.job1_mode,      &d.job1_qp,
-               &d.job1_chain,       &d.job1_scratch,      d.job1_refs.m_storage, &d.result1_valid, &d.result1_ready,
-               &d.result1_id,       &d.result1_cbf,   &d.result1_sse,      &d.result1_rate,   d.result1_bottom.m_storage,
-               d.result1_right.m_storage, &d.commit1_valid, &d.commit1_ready, &d.commit1_scratch, &d.commit1_comp,
-               &d.commit1_x4,       &d.commit1_y4,    &d.commit1_log2_size, &d.commit1_fs_half, &d.commit1_done,
-               &d.fs1_en,           &d.fs1_half,      &d.fs1_addr,         d.fs1_recon.m_storage, d.fs1_levels.m_storage};
+  lanes_[0] = RDO_LANE_PORTS(d, 0);
+  lanes_[1] = RDO_LANE_PORTS(d, 1);
+#undef RDO_LANE_PORTS
+
   tables_[0] = tpz::Tables::defaults();
 
   // Bank 1 gets unrelated costs so a wrong bank or index shows up in the rate
   std::mt19937_64 rng(99);
   tables_[1] = tables_[0];
   for (int index = 0; index < tpz::kNumCosts; ++index) tables_[1].cost[index] = uint8_t(rng());
-}
-
-void RdoBench::error(const char* format, ...) {
-  ++errors_;
-  if (errors_ > kMaxErrorLines) return;
-  char text[600];
-  va_list args;
-  va_start(args, format);
-  std::vsnprintf(text, sizeof text, format, args);
-  va_end(args);
-  std::printf("ERROR %s: cycle %llu: %s\n", spec_ ? spec_->name.c_str() : "", (unsigned long long)cycle_, text);
 }
 
 void RdoBench::drive_idle() {
@@ -402,56 +358,10 @@ void RdoBench::reset() {
     cycle();
   }
   dut_->cfg_write = 0;
-  for (int bank = 0; bank < 2; ++bank) {
-    for (int field = 0; field < 3; ++field) {
-      const int count = field == 2 ? tpz::kNumCosts : 52;
-      for (int index = 0; index < count; ++index) {
-        dut_->table_write = 1;
-        dut_->table_bank = bank;
-        dut_->table_field = field;
-        dut_->table_index = index;
-        dut_->table_value = field == 0   ? tables_[bank].lambda_rdo[index]
-                            : field == 1 ? tables_[bank].lambda_rmd[index]
-                                         : tables_[bank].cost[index];
-        cycle();
-      }
-    }
-  }
-  dut_->table_write = 0;
+  write_tables();
   for (int i = 0; i < 4; ++i) cycle();
   dut_->rst_n = 1;
   in_reset_ = false;
-}
-
-void RdoBench::cycle() {
-  dut_->clk = 0;
-  dut_->eval();
-  monitor();
-  dut_->clk = 1;
-  dut_->eval();
-  after_edge();
-
-  // Bound checker failures print their own messages, and the first of a test counts as one error
-  if (context_->errorCount() != assertion_failures_) {
-    if (test_assertions_ == 0) error("bound checker assertion failed");
-    test_assertions_ += context_->errorCount() - assertion_failures_;
-    assertion_failures_ = context_->errorCount();
-  }
-  ++cycle_;
-}
-
-// Slot read data one cycle after the request, and noise otherwise
-void RdoBench::after_edge() {
-  EData* data = dut_->src_rdata.m_storage;
-  if (read_ctu_ >= 0) {
-    const Ctu& ctu = ctus_[read_ctu_];
-    for (int k = 0; k < kWordSamples; ++k)
-      set_field(data, kSampleW * k, kSampleW, ctu.slot_image[read_addr_ * kWordSamples + k]);
-  } else {
-    for (int word = 0; word < kWordSamples * kSampleW / 32; ++word) data[word] = EData(rng_());
-  }
-  read_ctu_ = -1;
-  dut_->eval();
 }
 
 // Source field of a CTU: the CTU itself plus the neighbours any block of it can reference
@@ -688,8 +598,7 @@ void RdoBench::clear_run_state() {
     for (auto& buffer : scratch_[lane])
       for (ScratchWord& word : buffer) word = ScratchWord();
   }
-  for (int& owner : slot_owner_) owner = -1;
-  read_ctu_ = -1;
+  clear_slots();
   for (Ctu& ctu : ctus_) {
     ctu.started = ctu.released = false;
     ctu.slot = -1;
@@ -826,16 +735,8 @@ void RdoBench::monitor() {
 
   // Slot reads and return
   if (dut_->src_en) {
-    const int slot = dut_->src_slot;
-    if (slot >= kNumSlots || slot_owner_[slot] < 0) {
-      error("read of slot %d word %d, which rdo does not hold", slot, int(dut_->src_addr));
-    } else if (dut_->src_addr >= kSrcWords) {
-      error("read of slot %d word %d, past the slot", slot, int(dut_->src_addr));
-    } else {
-      read_ctu_ = slot_owner_[slot];
-      read_addr_ = dut_->src_addr;
-      ++ctus_[slot_owner_[slot]].reads;
-    }
+    const int owner = take_source_read("rdo");
+    if (owner >= 0) ++ctus_[owner].reads;
   }
   if (dut_->release_valid) {
     const int slot = dut_->release_slot;
@@ -1070,10 +971,7 @@ bool RdoBench::phase(int stop_after_jobs) {
                   accepted_, delivered_, commits_done_, (unsigned long long)(cycle_ - start));
       return false;
     }
-    if (test_assertions_ > kMaxAssertions) {
-      error("stopped after %d bound checker assertion failures", test_assertions_);
-      return false;
-    }
+    if (too_many_assertions()) return false;
     if (cycle_ - progress_cycle_ > kStuckCycles) {
       int open = 0;
       for (int lane = 0; lane < 2; ++lane) open += int(open_commits_[lane].size());
@@ -1182,9 +1080,7 @@ void RdoBench::measure() {
 
 bool RdoBench::run(const TestSpec& spec) {
   spec_ = &spec;
-  rng_.seed(spec.seed);
-  errors_ = 0;
-  test_assertions_ = 0;
+  start_test(spec.name, spec.seed);
   plan(spec);
 
   // A reset in mid-traffic drops everything, then the whole plan must still pass
@@ -1192,13 +1088,7 @@ bool RdoBench::run(const TestSpec& spec) {
   if (spec.reset_after_jobs >= 0) complete = phase(spec.reset_after_jobs) || errors_ == 0;
   if (complete) complete = phase(-1);
   if (complete) measure();
-
-  if (test_assertions_ > 1)
-    std::printf("INFO %s: %d bound checker assertion failures in all\n", spec.name.c_str(), test_assertions_);
-  if (errors_ > kMaxErrorLines) std::printf("ERROR %s: %d more errors\n", spec.name.c_str(), errors_ - kMaxErrorLines);
-  if (errors_ == 0) std::printf("PASS %s\n", spec.name.c_str());
-  else std::printf("FAIL %s: %d errors\n", spec.name.c_str(), errors_);
-  std::fflush(stdout);
+  const bool passed = finish_test();
 
   // Leave the unit idle for the next test
   if (!complete) {
@@ -1206,7 +1096,7 @@ bool RdoBench::run(const TestSpec& spec) {
     drive_idle();
   }
   spec_ = nullptr;
-  return errors_ == 0;
+  return passed;
 }
 
 std::vector<TestSpec> test_list() {
@@ -1399,33 +1289,4 @@ std::vector<TestSpec> test_list() {
 
 }  // namespace
 
-int main(int argc, char** argv) {
-  auto context = std::make_unique<VerilatedContext>();
-  context->commandArgs(argc, argv);
-
-  // A failed assertion must not end the run, because the remaining tests and the summary still have to print
-  context->errorLimit(1 << 30);
-  std::string filter;
-  bool list = false;
-  for (int i = 1; i < argc; ++i) {
-    const std::string arg = argv[i];
-    if (arg == "--test" && i + 1 < argc) filter = argv[++i];
-    if (arg == "--list") list = true;
-  }
-
-  const std::vector<TestSpec> tests = test_list();
-  if (list) {
-    for (const TestSpec& spec : tests) std::printf("%s\n", spec.name.c_str());
-    return 0;
-  }
-  RdoBench bench(context.get());
-  int passed = 0, failed = 0;
-  for (const TestSpec& spec : tests) {
-    if (!filter.empty() && spec.name != filter) continue;
-    if (bench.run(spec)) ++passed;
-    else ++failed;
-  }
-  if (passed + failed == 0) ++failed;
-  std::printf("%d passed, %d failed\n", passed, failed);
-  return failed ? 1 : 0;
-}
+int main(int argc, char** argv) { return run_tests<RdoBench>(argc, argv, test_list()); }

@@ -2,12 +2,10 @@
 #include <algorithm>
 #include <array>
 #include <cmath>
-#include <cstdarg>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
 #include <deque>
-#include <memory>
 #include <random>
 #include <string>
 #include <vector>
@@ -19,27 +17,16 @@
 #include "common.h"
 #include "predict.h"
 #include "tpz_model.h"
+#include "unit_bench.h"
 #include "units.h"
 
 namespace {
 
-constexpr int kNumSlots = 5;
-constexpr int kSrcWords = 192;
-constexpr int kWordSamples = 32;
-constexpr int kSampleW = 10;
+using namespace unit_tb;
+
 constexpr int kPreWords = 6;
-constexpr int kMaxErrorLines = 16;
-constexpr int kMaxAssertions = 200;
 constexpr int kStuckCycles = 200000;
 constexpr int kCtuPeriod = 2900;
-
-void set_field(EData* words, int lsb, int width, uint32_t value) {
-  for (int bit = 0; bit < width; ++bit) {
-    EData& word = words[(lsb + bit) / 32];
-    const EData mask = EData(1) << ((lsb + bit) % 32);
-    word = ((value >> bit) & 1) ? (word | mask) : (word & ~mask);
-  }
-}
 
 enum class Content { kNoise, kSmooth, kTexture, kMixed };
 
@@ -146,9 +133,9 @@ void fill_picture(Picture& picture, std::mt19937_64& rng) {
   }
 }
 
-class RmdBench {
+class RmdBench : public UnitBench<Vtpz_rmd_tb, RmdBench> {
  public:
-  explicit RmdBench(VerilatedContext* context) : context_(context), dut_(new Vtpz_rmd_tb(context)) {
+  explicit RmdBench(VerilatedContext* context) : UnitBench(context) {
     tables_[0] = tpz::Tables::defaults();
 
     // Bank 1 has other mode costs and lambdas, so a wrong bank changes the rankings
@@ -157,35 +144,21 @@ class RmdBench {
     for (int index = tpz::kPrevFlag1; index <= tpz::kRemMode; ++index) tables_[1].cost[index] = uint8_t(rng() % 120);
     for (int qp = 0; qp < 52; ++qp) tables_[1].lambda_rmd[qp] = uint32_t(rng() % 4096);
   }
-  ~RmdBench() { dut_->final(); }
   bool run(const TestSpec& spec);
 
  private:
-  void error(const char* format, ...) __attribute__((format(printf, 2, 3)));
-  void cycle();
+  friend class UnitBench<Vtpz_rmd_tb, RmdBench>;
   void monitor();
-  void after_edge();
   void reset();
   void drive();
   void check_entry(const CtuJob& ctu, int pu_index);
 
-  VerilatedContext* context_;
-  std::unique_ptr<Vtpz_rmd_tb> dut_;
-  int assertion_failures_ = 0;
-  int test_assertions_ = 0;
-  tpz::Tables tables_[2];
-  std::mt19937_64 rng_;
-  uint64_t cycle_ = 0;
-  int errors_ = 0;
-  bool in_reset_ = true;
   const TestSpec* spec_ = nullptr;
 
   std::vector<Picture> pictures_;
   std::vector<CtuJob> ctus_;
   size_t next_in_ = 0, next_out_ = 0;
   bool in_offered_ = false;
-  int slot_owner_[kNumSlots] = {-1, -1, -1, -1, -1};
-  int read_ctu_ = -1, read_addr_ = 0;
 
   // Candidate store reader
   int reading_ = -1;
@@ -198,17 +171,6 @@ class RmdBench {
   int strong_blocks_ = 0;
   uint64_t progress_cycle_ = 0;
 };
-
-void RmdBench::error(const char* format, ...) {
-  ++errors_;
-  if (errors_ > kMaxErrorLines) return;
-  char text[800];
-  va_list args;
-  va_start(args, format);
-  std::vsnprintf(text, sizeof text, format, args);
-  va_end(args);
-  std::printf("ERROR %s: cycle %llu: %s\n", spec_ ? spec_->name.c_str() : "", (unsigned long long)cycle_, text);
-}
 
 void RmdBench::reset() {
   in_reset_ = true;
@@ -240,54 +202,10 @@ void RmdBench::reset() {
     cycle();
   }
   dut_->cfg_write = 0;
-  for (int bank = 0; bank < 2; ++bank) {
-    for (int field = 0; field < 3; ++field) {
-      const int count = field == 2 ? tpz::kNumCosts : 52;
-      for (int index = 0; index < count; ++index) {
-        dut_->table_write = 1;
-        dut_->table_bank = bank;
-        dut_->table_field = field;
-        dut_->table_index = index;
-        dut_->table_value = field == 0   ? tables_[bank].lambda_rdo[index]
-                            : field == 1 ? tables_[bank].lambda_rmd[index]
-                                         : tables_[bank].cost[index];
-        cycle();
-      }
-    }
-  }
-  dut_->table_write = 0;
+  write_tables();
   for (int i = 0; i < 4; ++i) cycle();
   dut_->rst_n = 1;
   in_reset_ = false;
-}
-
-void RmdBench::cycle() {
-  dut_->clk = 0;
-  dut_->eval();
-  monitor();
-  dut_->clk = 1;
-  dut_->eval();
-  after_edge();
-  // Bound checker failures print their own messages, and the first of a test counts as one error
-  if (context_->errorCount() != assertion_failures_) {
-    if (test_assertions_ == 0) error("bound checker assertion failed");
-    test_assertions_ += context_->errorCount() - assertion_failures_;
-    assertion_failures_ = context_->errorCount();
-  }
-  ++cycle_;
-}
-
-void RmdBench::after_edge() {
-  EData* data = dut_->src_rdata.m_storage;
-  if (read_ctu_ >= 0) {
-    const CtuJob& ctu = ctus_[read_ctu_];
-    for (int k = 0; k < kWordSamples; ++k)
-      set_field(data, kSampleW * k, kSampleW, ctu.slot_image[read_addr_ * kWordSamples + k]);
-  } else {
-    for (int word = 0; word < kWordSamples * kSampleW / 32; ++word) data[word] = EData(rng_());
-  }
-  read_ctu_ = -1;
-  dut_->eval();
 }
 
 void RmdBench::check_entry(const CtuJob& ctu, int pu_index) {
@@ -339,17 +257,7 @@ void RmdBench::monitor() {
   }
 
   // Source reads only of slots rmd holds
-  if (dut_->src_en) {
-    const int slot = dut_->src_slot;
-    if (slot >= kNumSlots || slot_owner_[slot] < 0) {
-      error("read of slot %d word %d, which rmd does not hold", slot, int(dut_->src_addr));
-    } else if (dut_->src_addr >= kSrcWords) {
-      error("read of slot %d word %d, past the slot", slot, int(dut_->src_addr));
-    } else {
-      read_ctu_ = slot_owner_[slot];
-      read_addr_ = dut_->src_addr;
-    }
-  }
+  if (dut_->src_en) take_source_read("rmd");
 
   if (dut_->out_valid && next_out_ < ctus_.size() && !ctus_[next_out_].out_seen) {
     ctus_[next_out_].out_seen = true;
@@ -438,9 +346,7 @@ void RmdBench::drive() {
 
 bool RmdBench::run(const TestSpec& spec) {
   spec_ = &spec;
-  rng_.seed(spec.seed);
-  errors_ = 0;
-  test_assertions_ = 0;
+  start_test(spec.name, spec.seed);
   entries_checked_ = mismatched_pus_ = strong_blocks_ = 0;
 
   // Pictures and the model's expected store contents
@@ -513,8 +419,7 @@ bool RmdBench::run(const TestSpec& spec) {
   auto restart = [&]() {
     next_in_ = next_out_ = 0;
     in_offered_ = false;
-    for (int& owner : slot_owner_) owner = -1;
-    read_ctu_ = -1;
+    clear_slots();
     reading_ = -1;
     pending_pu_ = -1;
     for (CtuJob& ctu : ctus_) ctu.out_seen = false;
@@ -538,10 +443,7 @@ bool RmdBench::run(const TestSpec& spec) {
       start = cycle_;
       continue;
     }
-    if (test_assertions_ > kMaxAssertions) {
-      error("stopped after %d bound checker assertion failures", test_assertions_);
-      break;
-    }
+    if (too_many_assertions()) break;
     if (cycle_ - progress_cycle_ > kStuckCycles) {
       error("no progress for %d cycles: %zu of %zu CTUs in, %zu out", kStuckCycles, next_in_, ctus_.size(), next_out_);
       break;
@@ -578,14 +480,9 @@ bool RmdBench::run(const TestSpec& spec) {
                 kCtuPeriod);
   }
 
-  if (test_assertions_ > 1)
-    std::printf("INFO %s: %d bound checker assertion failures in all\n", spec.name.c_str(), test_assertions_);
-  if (errors_ > kMaxErrorLines) std::printf("ERROR %s: %d more errors\n", spec.name.c_str(), errors_ - kMaxErrorLines);
-  if (errors_ == 0) std::printf("PASS %s\n", spec.name.c_str());
-  else std::printf("FAIL %s: %d errors\n", spec.name.c_str(), errors_);
-  std::fflush(stdout);
+  const bool passed = finish_test();
   spec_ = nullptr;
-  return errors_ == 0;
+  return passed;
 }
 
 PictureSpec picture(int tag, int width, int height, bool bd10, int qp, int depth_min, int depth_max, bool strong,
@@ -661,32 +558,4 @@ std::vector<TestSpec> test_list() {
 
 }  // namespace
 
-int main(int argc, char** argv) {
-  auto context = std::make_unique<VerilatedContext>();
-  context->commandArgs(argc, argv);
-
-  // A failed assertion must not end the run, because the remaining tests and the summary still have to print
-  context->errorLimit(1 << 30);
-  std::string filter;
-  bool list = false;
-  for (int i = 1; i < argc; ++i) {
-    const std::string arg = argv[i];
-    if (arg == "--test" && i + 1 < argc) filter = argv[++i];
-    if (arg == "--list") list = true;
-  }
-  const std::vector<TestSpec> tests = test_list();
-  if (list) {
-    for (const TestSpec& spec : tests) std::printf("%s\n", spec.name.c_str());
-    return 0;
-  }
-  RmdBench bench(context.get());
-  int passed = 0, failed = 0;
-  for (const TestSpec& spec : tests) {
-    if (!filter.empty() && spec.name != filter) continue;
-    if (bench.run(spec)) ++passed;
-    else ++failed;
-  }
-  if (passed + failed == 0) ++failed;
-  std::printf("%d passed, %d failed\n", passed, failed);
-  return failed ? 1 : 0;
-}
+int main(int argc, char** argv) { return run_tests<RmdBench>(argc, argv, test_list()); }

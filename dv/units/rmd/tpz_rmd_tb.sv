@@ -94,26 +94,18 @@ module tpz_rmd_tb
     entry.guard_fallback = 16'd2700;
   end
 
-  // The testbench writes the ring and the tables while reset is held, so they need no reset.
-  for (genvar i = 0; i < RingDepth; i++) begin : g_ring
-    always_ff @(posedge clk) begin
-      if (cfg_write && cfg_tag == tag_t'(i)) begin
-        cfg.ring[i] <= entry;
-      end
-    end
-  end
-
-  for (genvar b = 0; b < NumBanks; b++) begin : g_tables
-    always_ff @(posedge clk) begin
-      if (table_write && table_bank == 1'(b)) begin
-        case (table_field)
-          2'd0: cfg.tables[b].lambda_rdo[table_index] <= table_value;
-          2'd1: cfg.tables[b].lambda_rmd[table_index] <= table_value[LambdaRmdW-1:0];
-          default: cfg.tables[b].cost[table_index] <= table_value[CostW-1:0];
-        endcase
-      end
-    end
-  end
+  tpz_cfg_loader u_cfg_loader (
+      .clk        (clk),
+      .cfg_write  (cfg_write),
+      .cfg_tag    (cfg_tag),
+      .cfg_entry  (entry),
+      .table_write(table_write),
+      .table_bank (table_bank),
+      .table_field(table_field),
+      .table_index(table_index),
+      .table_value(table_value),
+      .cfg        (cfg.ctl)
+  );
 
   // CTU in
   assign ctu_in.valid = in_valid;

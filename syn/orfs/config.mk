@@ -1,0 +1,53 @@
+# ORFS design configuration of tpz_top on ASAP7
+export PLATFORM    = asap7
+export DESIGN_NAME = tpz_top
+export DESIGN_NICKNAME = tpz
+
+# The RTL root can name a checkout other than this one
+TPZ_SYN_DIR  := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
+TPZ_RTL_ROOT ?= $(abspath $(TPZ_SYN_DIR)/..)
+
+export VERILOG_FILES := $(shell python3 $(TPZ_SYN_DIR)/filelist.py $(TPZ_RTL_ROOT) rtl/tpz.f)
+export SDC_FILE      = $(TPZ_SYN_DIR)/tpz_top.sdc
+
+# Synthesis
+export SYNTH_HDL_FRONTEND     = slang
+# Yosys' SAT-based resource sharing ran for over 15 minutes on the flattened
+# design without finishing, so it is turned off
+export SYNTH_ARGS             = -noabc -noshare
+export ABC_CLOCK_PERIOD_IN_PS = 2600
+
+# Mapped flat, the whole design is one ABC network of about 1.3 million gates,
+# and ABC was killed at 15.8 GB. Keeping the hierarchy lets ABC map one module
+# at a time.
+export SYNTH_HIERARCHICAL     = 1
+
+# The platform's adder map places HAxp5 cells, which its own don't-use list
+# excludes, so adders are left to ABC
+export ADDER_MAP_FILE :=
+
+# Macros the RAM tiling can pick
+TPZ_MACROS = fakeram7_256x256 \
+             fakeram7_64x256 \
+             fakeram7_2048x39 \
+             fakeram7_256x32 \
+             fakeram7_128x64 \
+             fakeregfile_128x64 \
+             fakeregfile_64x64 \
+             fakeregfile_32x46
+
+export ADDITIONAL_LEFS = $(foreach macro,$(TPZ_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(TPZ_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Corners
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan
+export CORE_UTILIZATION  = 40
+export CORE_ASPECT_RATIO = 1
+export PLACE_DENSITY     = 0.55
+export MACRO_PLACE_HALO  = 2 2

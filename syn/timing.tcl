@@ -1,0 +1,98 @@
+# Pre-placement setup timing and size figures of the synthesized tpz_top
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 1_synth.odb 1_synth.sdc
+
+set report_dir $::env(TPZ_REPORT_DIR)
+file mkdir $report_dir
+set path_count 10
+
+# Paths from rst_n are cut here and only here. The reset net is not buffered
+# before placement, so its slew would hide every other path.
+set_false_path -from [get_ports rst_n]
+
+# Unit of an instance, from the first level of its path
+proc unit_of {name} {
+  set unit [lindex [split $name "./"] 0]
+  if {[string match u_* $unit]} {
+    return $unit
+  }
+  return top
+}
+
+# Instance counts. Only flops and macros are counted by unit, because ABC
+# names the cells it makes without the instance path.
+set block [ord::get_db_block]
+set cells 0
+set macros 0
+set flops 0
+set unit_flops [dict create]
+set unit_macros [dict create]
+foreach inst [$block getInsts] {
+  incr cells
+  set master [$inst getMaster]
+  if {[$master isBlock]} {
+    incr macros
+    dict incr unit_macros [unit_of [$inst getName]]
+  } elseif {[$master isSequential]} {
+    incr flops
+    dict incr unit_flops [unit_of [$inst getName]]
+  }
+}
+
+# Endpoints are data pins and outputs
+set endpoints [concat [all_registers -data_pins] [all_outputs]]
+set unit_endpoints [dict create]
+foreach pin $endpoints {
+  dict lappend unit_endpoints [unit_of [get_full_name $pin]] $pin
+}
+
+# Worst paths of the whole block
+set path_ends [find_timing_paths -path_delay max -to $endpoints \
+                 -group_path_count $path_count -endpoint_path_count 1 -sort_by_slack]
+set worst_slack none
+if {[llength $path_ends]} {
+  set worst_slack [format %.1f [get_property [lindex $path_ends 0] slack]]
+}
+
+set report [open $report_dir/paths.rpt w]
+puts $report [format "%-9s %-55s %s" slack startpoint endpoint]
+foreach path_end $path_ends {
+  puts $report [format "%-9.1f %-55s %s" [get_property $path_end slack] \
+                  [get_full_name [get_property $path_end startpoint]] \
+                  [get_full_name [get_property $path_end endpoint]]]
+}
+close $report
+
+report_checks -path_delay max -to $endpoints -group_path_count $path_count \
+  -endpoint_path_count 1 -fields {fanout cap slew} -digits 1 > $report_dir/timing.rpt
+report_tns > $report_dir/tns.rpt
+
+# Worst slack by unit of the endpoint
+set unit_slack [dict create]
+dict for {unit pins} $unit_endpoints {
+  set unit_path [find_timing_paths -path_delay max -to $pins -group_path_count 1]
+  if {[llength $unit_path]} {
+    dict set unit_slack $unit [format %.1f [get_property [lindex $unit_path 0] slack]]
+  }
+}
+
+# Summary
+set summary [open $report_dir/summary.txt w]
+puts $summary "worst slack  $worst_slack ps at 2600 ps, WC corner, data pins"
+puts $summary "cells        $cells"
+puts $summary "flops        $flops"
+puts $summary "macros       $macros"
+puts $summary ""
+puts $summary [format "%-10s %8s %8s %12s" unit flops macros "slack (ps)"]
+foreach unit [lsort [dict keys $unit_endpoints]] {
+  set row [list $unit]
+  foreach counts [list $unit_flops $unit_macros $unit_slack] {
+    if {[dict exists $counts $unit]} {
+      lappend row [dict get $counts $unit]
+    } else {
+      lappend row -
+    }
+  }
+  puts $summary [format "%-10s %8s %8s %12s" {*}$row]
+}
+close $summary

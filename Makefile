@@ -29,8 +29,8 @@ elab:
 	mkdir -p $(BUILD)/elab
 	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
 
-# Mutants of the units whose own tests run; tpz_pre and tpz_rmd join with their testbenches
-MUTANT_UNITS ?= ctl,fetch,rdo,tree,out
+# Mutants of the units whose own tests run; tpz_pre joins with its testbench
+MUTANT_UNITS ?= ctl,fetch,rmd,rdo,tree,out
 mutants:
 	python3 dv/scripts/mutants.py run --units $(MUTANT_UNITS)
 

@@ -24,14 +24,14 @@ UNIT_TEST = {
     "ctl": "test-top-quick",
     "fetch": "test-fetch",
     "pre": "test-top-quick",
-    "rmd": "test-top-quick",
+    "rmd": "test-rmd",
     "rdo": "test-rdo",
     "tree": "test-top-quick",
     "out": "test-top-quick",
 }
 
 # Build step of each test, run first so that a build error is never counted as a kill
-BUILD_OF = {"test-top-quick": "top-tb", "test-fetch": "fetch-tb", "test-rdo": "rdo-tb"}
+BUILD_OF = {"test-top-quick": "top-tb", "test-fetch": "fetch-tb", "test-rdo": "rdo-tb", "test-rmd": "rmd-tb"}
 
 # Fault operators, tried in this order; the first that matches a line is used
 OPERATORS = [
@@ -108,6 +108,55 @@ def draw():
         writer.writeheader()
         writer.writerows(rows)
     print(f"drew {len(rows)} mutants into {TABLE.relative_to(ROOT)}")
+    return 0
+
+
+def read_table():
+    with TABLE.open() as handle:
+        return list(csv.DictReader(handle, delimiter="\t"))
+
+
+def write_table(rows):
+    with TABLE.open("w", newline="") as handle:
+        writer = csv.DictWriter(handle, FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def refresh():
+    # Rows follow their line when the file moves it, and leave the table only when the line is gone
+    rows = read_table()
+    kept = []
+    for row in rows:
+        text = (ROOT / row["file"]).read_text().splitlines() if (ROOT / row["file"]).exists() else []
+        matches = [n for n, line in enumerate(text, start=1) if line.strip() == row["old"]]
+        if int(row["line"]) in matches:
+            kept.append(row)
+        elif len(matches) == 1:
+            row["line"] = str(matches[0])
+            kept.append(row)
+        else:
+            print(f"mutant {row['id']} leaves the table: line gone from {row['file']}")
+    taken = {(row["file"], int(row["line"])) for row in kept}
+    next_id = max(int(row["id"]) for row in rows) + 1
+
+    # Later draws only add rows, up to each unit's share
+    for seed, (unit, quota) in enumerate(QUOTA.items(), start=1):
+        have = [row for row in kept if row["unit"] == unit]
+        pool = [c for c in shuffled(candidate_lines(unit), seed + 100) if (c[0], c[1]) not in taken]
+        control = [c for c in pool if c[4] == "control"]
+        data = [c for c in pool if c[4] == "data"]
+        while len(have) < quota and (control or data):
+            control_turn = sum(1 for row in have if row["kind"] == "control") <= len(have) // 2
+            want = control if (control_turn and control) or not data else data
+            path, number, old, new, kind = want.pop(0)
+            row = {"id": str(next_id), "unit": unit, "kind": kind, "file": path, "line": str(number),
+                   "old": old.strip(), "new": new.strip(), "test": UNIT_TEST[unit]}
+            next_id += 1
+            kept.append(row)
+            have.append(row)
+            print(f"mutant {row['id']} added: {unit} {path}:{number}")
+    write_table(kept)
     return 0
 
 
@@ -199,8 +248,7 @@ def read_reasons(path):
 
 
 def run(units, ids, timeout, parallel):
-    with TABLE.open() as handle:
-        rows = list(csv.DictReader(handle, delimiter="\t"))
+    rows = read_table()
     waived = read_reasons(WAIVERS)
     equivalent = read_reasons(EQUIVALENT)
     if len(waived) > 2:
@@ -231,6 +279,7 @@ def main():
     parser = argparse.ArgumentParser()
     sub = parser.add_subparsers(dest="command", required=True)
     sub.add_parser("draw")
+    sub.add_parser("refresh")
     runner = sub.add_parser("run")
     runner.add_argument("--units", default=",".join(QUOTA))
     runner.add_argument("--ids", default="")
@@ -239,6 +288,8 @@ def main():
     args = parser.parse_args()
     if args.command == "draw":
         return draw()
+    if args.command == "refresh":
+        return refresh()
     ids = set(args.ids.split(",")) if args.ids else set()
     return run(set(args.units.split(",")), ids, args.timeout, args.parallel)
 

@@ -32,6 +32,7 @@ def parse_list(path, build):
                 "set": options.get("set", "test"),
                 "same": options.get("same"),
                 "timeout": float(options.get("timeout", 0)) or None,
+                "known": options.get("known"),
                 "argv": shlex.split(command.replace("{build}", build)),
             })
     return tests
@@ -90,7 +91,7 @@ def main():
     log_dir = args.logs or os.path.join(args.build, "logs")
     os.makedirs(log_dir, exist_ok=True)
 
-    passed = failed = 0
+    passed = failed = known = 0
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = [pool.submit(run_one, test, log_dir, args.timeout) for test in tests]
@@ -100,7 +101,13 @@ def main():
             name = result["test"]["name"]
             if result["passed"]:
                 passed += 1
-                print(f"PASS {name} ({result['seconds']:.1f} s)", flush=True)
+                note = ", listed as a known failure" if result["test"]["known"] else ""
+                print(f"PASS {name} ({result['seconds']:.1f} s{note})", flush=True)
+            elif result["test"]["known"]:
+                # A known failure stays in the list and is reported, but does not fail the run
+                known += 1
+                print(f"KNOWN FAIL {name} ({result['seconds']:.1f} s): {result['reason']}, known issue "
+                      f"{result['test']['known']}, log {result['log']}", flush=True)
             else:
                 failed += 1
                 print(f"FAIL {name} ({result['seconds']:.1f} s): {result['reason']}, "
@@ -128,6 +135,8 @@ def main():
             detail = "; ".join(f"{m['test']['name']} {m['hash']}" for m in members)
             print(f"FAIL same-streams {group}: {detail}")
 
+    if known:
+        print(f"{known} known failures, each listed in the README")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed or not tests else 0
 

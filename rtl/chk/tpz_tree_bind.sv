@@ -1,6 +1,6 @@
 // Checker of tpz_tree
-// The nominal check is off: this build waits for every step of a CU before the
-// next, so its real cycles exceed the nominal count of the architecture.
+// The nominal check is off. Most steps of a CU still wait for the step before,
+// so real cycles exceed the nominal count of the architecture.
 bind tpz_tree tpz_tree_chk #(
     .NominalCheck(1'b0)
 ) u_tree_chk (
@@ -35,5 +35,12 @@ bind tpz_tree tpz_tree_chk #(
     .dl_wr_en        (dl_wr_en),
     .dl_wr_half      (cur_half),
     .cur_half        (cur_half),
-    .rdo_sent        (rdo_sent)
+    .rdo_sent        (rdo_sent),
+    .staged_count    (u_lanes.staged_count),
+    .gather_valid    (u_lanes.gather_valid),
+    .stage_move      (u_lanes.stage_move),
+    .map_edge_valid  (edge_valid),
+    .map_edge_comp   (edge_comp),
+    .map_copy_valid  (copy_valid),
+    .map_copy_comp   (copy_comp)
 );

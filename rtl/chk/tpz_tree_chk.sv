@@ -43,11 +43,18 @@ module tpz_tree_chk
     input ctu_done_t out_info,
 
     // Internal state of the unit
-    input logic [15:0] flight_busy,
-    input logic        dl_wr_en,
-    input logic        dl_wr_half,
-    input logic        cur_half,
-    input logic        rdo_sent
+    input logic  [15:0] flight_busy,
+    input logic         dl_wr_en,
+    input logic         dl_wr_half,
+    input logic         cur_half,
+    input logic         rdo_sent,
+    input logic  [ 1:0] staged_count,
+    input logic         gather_valid,
+    input logic         stage_move,
+    input logic         map_edge_valid,
+    input comp_e        map_edge_comp,
+    input logic         map_copy_valid,
+    input comp_e        map_copy_comp
 );
 
   // Handshakes
@@ -92,6 +99,15 @@ module tpz_tree_chk
     assert property (!(result_valid[l] && !result_ready[l]
         && !(result_valid[1-l] && result_ready[1-l])));
   end
+
+  // Request queue: gathered samples are read once, so the queue must have room.
+  // An edge write may meet a map copy only in another component.
+  a_staged_room :
+  assert property (!(gather_valid && staged_count == 2'd2 && !stage_move));
+  a_staged_count :
+  assert property (staged_count != 2'd3);
+  a_map_write_alone :
+  assert property (!(map_edge_valid && map_copy_valid && map_edge_comp == map_copy_comp));
 
   // Commits: done pulses match accepted commits, lane by lane
   logic [NumLanes-1:0][4:0] open_commits;

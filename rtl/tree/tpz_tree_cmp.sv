@@ -1,6 +1,7 @@
 // Rate-distortion comparison of up to five entries in order.
-// Entries go in one a cycle and their J is formed a cycle later. An entry wins
-// only with a strictly lower J, so the earlier entry wins a tie.
+// Entries go in one a cycle once they are ready, their J comes out of
+// tpz_tree_rdcost three cycles later and is compared in the fourth. An entry wins only with a strictly lower
+// J, so the earlier entry wins a tie.
 module tpz_tree_cmp
   import tpz_pkg::*;
   import tpz_tree_pkg::*;
@@ -13,6 +14,7 @@ module tpz_tree_cmp
     input  logic                start,
     input  logic [         2:0] count,
     output logic [         2:0] feed,
+    input  logic                entry_ready,
     input  logic [   DistW-1:0] entry_dist,
     input  logic [CostSumW-1:0] entry_rate,
     output logic [         2:0] best_index,
@@ -20,50 +22,62 @@ module tpz_tree_cmp
 );
 
   logic busy;
-  logic pipe_valid;
-  logic [2:0] pipe_index;
-  logic [DistW-1:0] pipe_dist;
-  logic [LambdaRdoW+CostSumW+3:0] pipe_product;
+  logic feed_valid;
+  logic [2:0] in_flight;
+  logic [2:0] result_index;
+  logic j_valid;
+  logic [JW-1:0] j;
   logic [JW-1:0] best_j;
   logic best_valid;
+
+  assign feed_valid = busy && feed != count && entry_ready;
+
+  tpz_tree_rdcost u_cost (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .lambda   (lambda),
+      .in_valid (feed_valid),
+      .in_dist  (entry_dist),
+      .in_rate  (entry_rate),
+      .out_valid(j_valid),
+      .out_j    (j)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       busy       <= 1'b0;
       feed       <= '0;
-      pipe_valid <= 1'b0;
+      in_flight  <= '0;
       best_valid <= 1'b0;
       done       <= 1'b0;
     end else begin
       done <= 1'b0;
+      in_flight <= in_flight + 3'(feed_valid) - 3'(j_valid);
       if (start) begin
-        busy       <= 1'b1;
-        feed       <= '0;
-        best_valid <= 1'b0;
-      end else if (busy && feed != count) begin
+        busy         <= 1'b1;
+        feed         <= '0;
+        result_index <= '0;
+        best_valid   <= 1'b0;
+      end else if (feed_valid) begin
         feed <= feed + 3'd1;
       end
-      pipe_valid <= busy && feed != count;
-      if (pipe_valid) begin
-        logic [JW-1:0] j;
-        j = JW'(pipe_dist) + JW'(pipe_product >> 12);
+
+      // Compare
+      if (j_valid) begin
         if (!best_valid || j < best_j) begin
           best_j     <= j;
-          best_index <= pipe_index;
+          best_index <= result_index;
         end
-        best_valid <= 1'b1;
+        best_valid   <= 1'b1;
+        result_index <= result_index + 3'd1;
       end
-      if (busy && feed == count && !pipe_valid && !start) begin
+
+      if (busy && feed == count && !start &&
+          (in_flight == '0 || in_flight == 3'd1 && j_valid)) begin
         busy <= 1'b0;
         done <= 1'b1;
       end
     end
-  end
-
-  always_ff @(posedge clk) begin
-    pipe_index <= feed;
-    pipe_dist <= entry_dist;
-    pipe_product <= (LambdaRdoW + CostSumW + 4)'(lambda) * (LambdaRdoW + CostSumW + 4)'(entry_rate);
   end
 
 endmodule

@@ -1,9 +1,11 @@
 // Reconstructed edges of the CTU and reference assembly for lane jobs.
-// Every 4x4 unit keeps its bottom row and right column in five maps: the final
+// Every 4x4 unit keeps its bottom row and right column in five maps, the final
 // map and one per scratch slot (lane buffer). A job reads units outside its CU
-// from the final map, units inside its CU from its chain's slot map and units
-// inside a transform split trial from the trial slot, and the units off the CTU
-// from the above line and the left CTU column.
+// from the final map, units inside its CU from its chain's slot map, units
+// inside a transform split trial from the trial slot and units off the CTU from
+// the above line and the left CTU column. The sources are picked in the request
+// cycle and the samples read in the next, against map writes registered on the
+// way in, so the read sees the maps as they were in the request cycle.
 module tpz_tree_edge
   import tpz_pkg::*;
 #(
@@ -17,8 +19,8 @@ module tpz_tree_edge
     input logic rst_n,
 
     // CTU context
-    input  logic             load_start,
-    input  logic             store_start,
+    input  logic             load_start_in,
+    input  logic             store_start_in,
     output logic             busy,
     input  logic [CtuXW-1:0] ctu_x,
     input  logic             left_ctu,
@@ -28,7 +30,7 @@ module tpz_tree_edge
     input  logic [      5:0] chroma_cols4,
     input  logic [      5:0] chroma_rows4,
 
-    // Reference request, refs and availability one cycle later
+    // Reference request, refs and availability one cycle later (not registered)
     input  logic                             ref_valid,
     input  comp_e                            ref_comp,
     input  logic  [        3:0]              ref_x4,
@@ -47,23 +49,23 @@ module tpz_tree_edge
     output logic  [MaxRefs-1:0]              ref_avail,
 
     // Edges of a finished block into a slot map
-    input logic                          edge_valid,
-    input logic  [MapW-1:0]              edge_map,
-    input comp_e                         edge_comp,
-    input logic  [     3:0]              edge_x4,
-    input logic  [     3:0]              edge_y4,
-    input logic  [     2:0]              edge_log2,
-    input logic  [    31:0][SampleW-1:0] edge_bottom,
-    input logic  [    31:0][SampleW-1:0] edge_right,
+    input logic                          edge_valid_in,
+    input logic  [MapW-1:0]              edge_map_in,
+    input comp_e                         edge_comp_in,
+    input logic  [     3:0]              edge_x4_in,
+    input logic  [     3:0]              edge_y4_in,
+    input logic  [     2:0]              edge_log2_in,
+    input logic  [    31:0][SampleW-1:0] edge_bottom_in,
+    input logic  [    31:0][SampleW-1:0] edge_right_in,
 
     // Region copy between maps, in units of the component
-    input logic             copy_valid,
-    input logic  [MapW-1:0] copy_from,
-    input logic  [MapW-1:0] copy_to,
-    input comp_e            copy_comp,
-    input logic  [     3:0] copy_x4,
-    input logic  [     3:0] copy_y4,
-    input logic  [     2:0] copy_log2
+    input logic             copy_valid_in,
+    input logic  [MapW-1:0] copy_from_in,
+    input logic  [MapW-1:0] copy_to_in,
+    input comp_e            copy_comp_in,
+    input logic  [     3:0] copy_x4_in,
+    input logic  [     3:0] copy_y4_in,
+    input logic  [     2:0] copy_log2_in
 );
 
   localparam int unsigned UnitSamples = 8;
@@ -106,6 +108,55 @@ module tpz_tree_edge
     return {uy[3], ux[3], uy[2], ux[2], uy[1], ux[1], uy[0], ux[0]};
   endfunction
 
+  // Registered writes and line starts
+  logic load_start;
+  logic store_start;
+  logic edge_valid;
+  logic [MapW-1:0] edge_map;
+  comp_e edge_comp;
+  logic [3:0] edge_x4;
+  logic [3:0] edge_y4;
+  logic [2:0] edge_log2;
+  logic [31:0][SampleW-1:0] edge_bottom;
+  logic [31:0][SampleW-1:0] edge_right;
+  logic copy_valid;
+  logic [MapW-1:0] copy_from;
+  logic [MapW-1:0] copy_to;
+  comp_e copy_comp;
+  logic [3:0] copy_x4;
+  logic [3:0] copy_y4;
+  logic [2:0] copy_log2;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      load_start  <= 1'b0;
+      store_start <= 1'b0;
+      edge_valid  <= 1'b0;
+      copy_valid  <= 1'b0;
+    end else begin
+      load_start  <= load_start_in;
+      store_start <= store_start_in;
+      edge_valid  <= edge_valid_in;
+      copy_valid  <= copy_valid_in;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    edge_map    <= edge_map_in;
+    edge_comp   <= edge_comp_in;
+    edge_x4     <= edge_x4_in;
+    edge_y4     <= edge_y4_in;
+    edge_log2   <= edge_log2_in;
+    edge_bottom <= edge_bottom_in;
+    edge_right  <= edge_right_in;
+    copy_from   <= copy_from_in;
+    copy_to     <= copy_to_in;
+    copy_comp   <= copy_comp_in;
+    copy_x4     <= copy_x4_in;
+    copy_y4     <= copy_y4_in;
+    copy_log2   <= copy_log2_in;
+  end
+
   // Off-CTU neighbours: above line segment, left CTU column, corners
   sample_t [LumaAbove-1:0] above_y;
   sample_t [1:0][ChromaAbove-1:0] above_c;
@@ -134,7 +185,7 @@ module tpz_tree_edge
   logic luma_word;
   logic chroma_word;
 
-  assign busy = state != StIdle || read_valid;
+  assign busy = state != StIdle || read_valid || load_start || store_start;
   assign luma_word = state == StLoad || word_count < 4'd4;
   assign chroma_word = state == StLoad ? word_count < 4'd4 : word_count < 4'd2;
   assign line_addr_y = {ctu_x, 2'b00} + 8'(word_count);
@@ -238,20 +289,34 @@ module tpz_tree_edge
     end
   end
 
-  // One neighbour unit: four samples and availability
+  // Source of one neighbour unit
+  typedef struct packed {
+    logic line;
+    logic [MapW-1:0] map_sel;
+    logic [FsAddrW-1:0] addr;
+    logic [4:0] pos;
+    logic ok;
+  } unit_ref_t;
+
+  typedef enum logic [1:0] {
+    CornerSaved,
+    CornerLeft,
+    CornerAbove,
+    CornerMap
+  } corner_e;
+
   logic chroma;
   logic [4:0] plane_units;
   logic [5:0] cols4;
   logic [5:0] rows4;
   logic [7:0] cur_z;
-  logic [4:0] side_units;
+  logic [2:0][3:0] cu;
 
   assign chroma = ref_comp != CompY;
   assign plane_units = chroma ? 5'd8 : 5'd16;
   assign cols4 = chroma ? chroma_cols4 : luma_cols4;
   assign rows4 = chroma ? chroma_rows4 : luma_rows4;
   assign cur_z = zscan(ref_x4, ref_y4);
-  assign side_units = 5'd2 << (ref_log2 - 3'd2);
 
   function automatic logic [2:0][3:0] cu_region(input comp_e comp, input logic [3:0] x4,
                                                 input logic [3:0] y4, input logic [2:0] log2);
@@ -259,124 +324,192 @@ module tpz_tree_edge
     return {1'b0, x4[3:1], 1'b0, y4[3:1], 1'b0, log2 - 3'd1};
   endfunction
 
+  assign cu = cu_region(ref_comp, ref_cu_x4, ref_cu_y4, ref_cu_log2);
+
+  function automatic logic [MapW-1:0] map_of(input logic signed [5:0] ux,
+                                             input logic signed [5:0] uy);
+    if (ref_trial && ref_comp == CompY && in_region(
+            ux, uy, ref_trial_x4, ref_trial_y4, ref_trial_log2
+        ))
+      return ref_trial_src;
+    if (in_region(ux, uy, cu[2], cu[1], 3'(cu[0]))) return ref_src;
+    return MapW'(FinalMap);
+  endfunction
+
+  // Gather stage: source, address and availability of every unit
+  logic gather_chroma;
+  logic gather_cr;
+  logic [2:0] gather_log2;
+  comp_e gather_comp;
+  unit_ref_t [15:0] gather_left;
+  unit_ref_t [15:0] gather_above;
+  corner_e gather_corner_kind;
+  logic [MapW-1:0] gather_corner_sel;
+  logic [FsAddrW-1:0] gather_corner_addr;
+  logic [4:0] gather_corner_pos;
+  logic gather_corner_ok;
+
   always_ff @(posedge clk) begin
     if (ref_valid) begin
-      logic [2:0][3:0] cu;
-      cu = cu_region(ref_comp, ref_cu_x4, ref_cu_y4, ref_cu_log2);
-      ref_samples <= '0;
-      ref_avail   <= '0;
+      gather_chroma <= chroma;
+      gather_cr     <= ref_comp == CompCr;
+      gather_comp   <= ref_comp;
+      gather_log2   <= ref_log2;
 
       // Left column, bottom entry first
       for (int j = 0; j < 16; j++) begin
         logic signed [5:0] ux;
         logic signed [5:0] uy;
-        logic ok;
-        unit_t value;
+        unit_ref_t unit;
         ux = $signed({2'b00, ref_x4}) - 6'sd1;
         uy = $signed({2'b00, ref_y4}) + 6'(j);
-        value = '0;
+        unit = '0;
+        unit.pos = 5'(uy);
+        unit.addr = unit_addr(ref_comp, 4'(ux), 4'(uy));
         if (ref_x4 == 4'd0) begin
-          ok = left_ctu && uy < $signed({1'b0, plane_units}) &&
+          unit.line = 1'b1;
+          unit.ok = left_ctu && uy < $signed({1'b0, plane_units}) &&
               {uy[5], uy} < $signed({1'b0, rows4});
-          for (int s = 0; s < 4; s++) begin
-            value[4+s] = chroma ? left_c[ref_comp==CompCr][5'(4*uy+6'(s))] : left_y[6'(4*uy+6'(s))];
-          end
         end else begin
-          ok = uy < $signed({1'b0, plane_units}) && {uy[5], uy} < $signed({1'b0, rows4}) &&
+          unit.map_sel = map_of(ux, uy);
+          unit.ok = uy < $signed({1'b0, plane_units}) && {uy[5], uy} < $signed({1'b0, rows4}) &&
               zscan(4'(ux), 4'(uy)) < cur_z;
-          if (ref_trial && ref_comp == CompY && in_region(
-                  ux, uy, ref_trial_x4, ref_trial_y4, ref_trial_log2
-              ))
-            value = map[ref_trial_src][unit_addr(ref_comp, 4'(ux), 4'(uy))];
-          else if (in_region(ux, uy, cu[2], cu[1], 3'(cu[0])))
-            value = map[ref_src][unit_addr(ref_comp, 4'(ux), 4'(uy))];
-          else value = map[FinalMap][unit_addr(ref_comp, 4'(ux), 4'(uy))];
         end
-        if (5'(j) < side_units) begin
-          for (int s = 0; s < 4; s++) begin
-            int index;
-            index = int'(side_units) * 4 - 1 - (4 * j + s);
-            ref_samples[index] <= value[4+s];
-            ref_avail[index]   <= ok;
-          end
-        end
+        gather_left[j] <= unit;
       end
 
       // Above row, leftmost entry first
       for (int j = 0; j < 16; j++) begin
         logic signed [5:0] ux;
         logic signed [5:0] uy;
-        logic ok;
-        unit_t value;
+        unit_ref_t unit;
         ux = $signed({2'b00, ref_x4}) + 6'(j);
         uy = $signed({2'b00, ref_y4}) - 6'sd1;
-        value = '0;
+        unit = '0;
+        unit.pos = 5'(ux);
+        unit.addr = unit_addr(ref_comp, 4'(ux), 4'(uy));
         if (ref_y4 == 4'd0) begin
-          ok = above_ctu && {ux[5], ux} < $signed({1'b0, cols4});
-          for (int s = 0; s < 4; s++) begin
-            value[s] = chroma ? above_c[ref_comp==CompCr][6'(4*ux+6'(s))] : above_y[7'(4*ux+6'(s))];
-          end
+          unit.line = 1'b1;
+          unit.ok   = above_ctu && {ux[5], ux} < $signed({1'b0, cols4});
         end else begin
-          ok = ux < $signed({1'b0, plane_units}) && {ux[5], ux} < $signed({1'b0, cols4}) &&
+          unit.map_sel = map_of(ux, uy);
+          unit.ok = ux < $signed({1'b0, plane_units}) && {ux[5], ux} < $signed({1'b0, cols4}) &&
               zscan(4'(ux), 4'(uy)) < cur_z;
-          if (ref_trial && ref_comp == CompY && in_region(
-                  ux, uy, ref_trial_x4, ref_trial_y4, ref_trial_log2
-              ))
-            value = map[ref_trial_src][unit_addr(ref_comp, 4'(ux), 4'(uy))];
-          else if (in_region(ux, uy, cu[2], cu[1], 3'(cu[0])))
-            value = map[ref_src][unit_addr(ref_comp, 4'(ux), 4'(uy))];
-          else value = map[FinalMap][unit_addr(ref_comp, 4'(ux), 4'(uy))];
         end
-        if (5'(j) < side_units) begin
-          for (int s = 0; s < 4; s++) begin
-            int index;
-            index = int'(side_units) * 4 + 1 + 4 * j + s;
-            ref_samples[index] <= value[s];
-            ref_avail[index]   <= ok;
-          end
-        end
+        gather_above[j] <= unit;
       end
 
       // Corner
       begin
         logic signed [5:0] ux;
         logic signed [5:0] uy;
-        logic ok;
-        sample_t value;
-        int index;
         ux = $signed({2'b00, ref_x4}) - 6'sd1;
         uy = $signed({2'b00, ref_y4}) - 6'sd1;
-        index = int'(side_units) * 4;
+        gather_corner_sel  <= map_of(ux, uy);
+        gather_corner_addr <= unit_addr(ref_comp, 4'(ux), 4'(uy));
+        gather_corner_pos  <= ref_x4 == 4'd0 ? 5'(uy) : 5'(ux);
         if (ref_x4 == 4'd0 && ref_y4 == 4'd0) begin
-          ok = left_ctu && above_ctu;
-          value = corner[ref_comp];
+          gather_corner_ok   <= left_ctu && above_ctu;
+          gather_corner_kind <= CornerSaved;
         end else if (ref_x4 == 4'd0) begin
-          ok = left_ctu;
-          value = chroma ? left_c[ref_comp==CompCr][5'(4*uy+6'sd3)] : left_y[6'(4*uy+6'sd3)];
+          gather_corner_ok   <= left_ctu;
+          gather_corner_kind <= CornerLeft;
         end else if (ref_y4 == 4'd0) begin
-          ok = above_ctu;
-          value = chroma ? above_c[ref_comp==CompCr][6'(4*ux+6'sd3)] : above_y[7'(4*ux+6'sd3)];
+          gather_corner_ok   <= above_ctu;
+          gather_corner_kind <= CornerAbove;
         end else begin
-          ok = 1'b1;
-          if (ref_trial && ref_comp == CompY && in_region(
-                  ux, uy, ref_trial_x4, ref_trial_y4, ref_trial_log2
-              ))
-            value = map[ref_trial_src][unit_addr(ref_comp, 4'(ux), 4'(uy))][7];
-          else if (in_region(ux, uy, cu[2], cu[1], 3'(cu[0])))
-            value = map[ref_src][unit_addr(ref_comp, 4'(ux), 4'(uy))][7];
-          else value = map[FinalMap][unit_addr(ref_comp, 4'(ux), 4'(uy))][7];
+          gather_corner_ok   <= 1'b1;
+          gather_corner_kind <= CornerMap;
         end
-        ref_samples[index] <= value;
-        ref_avail[index]   <= ok;
       end
     end
   end
 
-  // Map writes: block edges into a slot map, or a region copy between maps.
-  // The bottom-right sample of a unit is kept in both fields, because the
+  // Read stage: samples of every unit, placed by block size
+  always_comb begin
+    logic [4:0] side_units;
+    side_units  = 5'd2 << (gather_log2 - 3'd2);
+    ref_samples = '0;
+    ref_avail   = '0;
+
+    for (int j = 0; j < 16; j++) begin
+      unit_t value;
+      logic [4:0] pos;
+      pos   = gather_left[j].pos;
+      value = map[gather_left[j].map_sel][gather_left[j].addr];
+      if (gather_left[j].line) begin
+        for (int s = 0; s < 4; s++) begin
+          value[4+s] = gather_chroma ? left_c[gather_cr][5'(4*pos+5'(s))] : left_y[6'(4*pos+6'(s))];
+        end
+      end
+      if (5'(j) < side_units) begin
+        for (int s = 0; s < 4; s++) begin
+          int index;
+          index = int'(side_units) * 4 - 1 - (4 * j + s);
+          ref_samples[index] = value[4+s];
+          ref_avail[index] = gather_left[j].ok;
+        end
+      end
+    end
+
+    for (int j = 0; j < 16; j++) begin
+      unit_t value;
+      logic [4:0] pos;
+      pos   = gather_above[j].pos;
+      value = map[gather_above[j].map_sel][gather_above[j].addr];
+      if (gather_above[j].line) begin
+        for (int s = 0; s < 4; s++) begin
+          value[s] = gather_chroma ? above_c[gather_cr][6'(4*pos+6'(s))] : above_y[7'(4*pos+7'(s))];
+        end
+      end
+      if (5'(j) < side_units) begin
+        for (int s = 0; s < 4; s++) begin
+          int index;
+          index = int'(side_units) * 4 + 1 + 4 * j + s;
+          ref_samples[index] = value[s];
+          ref_avail[index] = gather_above[j].ok;
+        end
+      end
+    end
+
+    begin
+      sample_t value;
+      logic [4:0] pos;
+      pos = gather_corner_pos;
+      case (gather_corner_kind)
+        CornerSaved: value = corner[gather_comp];
+        CornerLeft:
+        value = gather_chroma ? left_c[gather_cr][5'(4*pos+5'd3)] : left_y[6'(4*pos+6'd3)];
+        CornerAbove:
+        value = gather_chroma ? above_c[gather_cr][6'(4*pos+6'd3)] : above_y[7'(4*pos+7'd3)];
+        default: value = map[gather_corner_sel][gather_corner_addr][7];
+      endcase
+      ref_samples[int'(side_units)*4] = value;
+      ref_avail[int'(side_units)*4]   = gather_corner_ok;
+    end
+  end
+
+  // Map writes: block edges into a slot map and a region copy between maps.
+  // The two may come in one cycle only for different components. The
+  // bottom-right sample of a unit is kept in both fields, because the
   // above-left corner of a block can sit on the bottom row of its own block
   // or on the right column, and we read it from the right column.
   always_ff @(posedge clk) begin
+    if (copy_valid) begin
+      for (int a = 0; a < FsWords; a++) begin
+        comp_e comp;
+        logic [3:0] ux;
+        logic [3:0] uy;
+        comp = a < FsCbBase ? CompY : (a < FsCrBase ? CompCb : CompCr);
+        ux   = a < FsCbBase ? 4'(a % 16) : 4'((a - FsCbBase) % 8);
+        uy   = a < FsCbBase ? 4'(a / 16) : 4'(((a - FsCbBase) % 64) / 8);
+        if (comp == copy_comp && in_region(
+                {2'b00, ux}, {2'b00, uy}, copy_x4, copy_y4, copy_log2
+            )) begin
+          map[copy_to][a] <= map[copy_from][a];
+        end
+      end
+    end
     if (edge_valid) begin
       logic [3:0] span;
       logic [3:0] last;
@@ -394,20 +527,6 @@ module tpz_tree_edge
           end
           map[edge_map][unit_addr(edge_comp, edge_x4+4'(k), edge_y4+last)][7] <= edge_bottom[4*k+3];
           map[edge_map][unit_addr(edge_comp, edge_x4+last, edge_y4+4'(k))][3] <= edge_right[4*k+3];
-        end
-      end
-    end else if (copy_valid) begin
-      for (int a = 0; a < FsWords; a++) begin
-        comp_e comp;
-        logic [3:0] ux;
-        logic [3:0] uy;
-        comp = a < FsCbBase ? CompY : (a < FsCrBase ? CompCb : CompCr);
-        ux   = a < FsCbBase ? 4'(a % 16) : 4'((a - FsCbBase) % 8);
-        uy   = a < FsCbBase ? 4'(a / 16) : 4'(((a - FsCbBase) % 64) / 8);
-        if (comp == copy_comp && in_region(
-                {2'b00, ux}, {2'b00, uy}, copy_x4, copy_y4, copy_log2
-            )) begin
-          map[copy_to][a] <= map[copy_from][a];
         end
       end
     end

@@ -1,7 +1,8 @@
 // Unsplit hypotheses of one CU: 2Nx2N luma candidates with the transform split
 // trial, chroma candidates, and NxN PU by PU. We issue the independent jobs of
-// a step together, wait for all their results and compare J in rank order,
-// keeping the winners in the scratch slots. When the walk keeps the CU, the
+// a step together and compare J in rank order as their results come in,
+// keeping the winners in the scratch slots. The chroma candidates run in
+// tpz_tree_chroma, so the 2Nx2N chroma goes on beside the NxN PUs. When the walk keeps the CU, the
 // finalize step commits the winner, copies its edges and modes and writes its
 // decision list entries.
 module tpz_tree_eval
@@ -83,16 +84,11 @@ module tpz_tree_eval
     StSplitCmp,
     StBlockEnd,
     StLumaCmp,
-    StChromaSetup,
-    StChromaGroup,
-    StChromaIssue,
-    StChromaWait,
-    StChromaCmp,
-    StChromaEnd,
+    StChromaRun,
     StPuStart,
     StPuIssue,
-    StPuWait,
     StPuCmp,
+    StPuDone,
     StHypCmp,
     StResult,
     StHold,
@@ -100,6 +96,9 @@ module tpz_tree_eval
   } state_e;
 
   state_e state;
+  logic   chroma_go;
+  logic   chroma_nxn;
+  logic   chroma_done;
   hyp_t   hyp_2n;
   hyp_t   hyp_nxn;
   hyp_t   final_hyp;
@@ -117,18 +116,6 @@ module tpz_tree_eval
     if (mode == list[1]) return cost_of(CostPrevFlag1, table_in) + cost_of(CostMpmIdx1, table_in);
     if (mode == list[2]) return cost_of(CostPrevFlag1, table_in) + cost_of(CostMpmIdx2, table_in);
     return cost_of(CostPrevFlag0, table_in) + cost_of(CostRemMode, table_in);
-  endfunction
-
-  function automatic mode_t chroma_mode(input logic [2:0] index, input mode_t luma);
-    mode_t base;
-    case (index)
-      3'd0: base = ModePlanar;
-      3'd1: base = ModeVer;
-      3'd2: base = ModeHor;
-      3'd3: base = ModeDc;
-      default: return luma;
-    endcase
-    return base == luma ? ModeDiag : base;
   endfunction
 
   // CU latched at start
@@ -175,13 +162,13 @@ module tpz_tree_eval
   logic [ScratchSlots-1:0][15:0] luma_cbf;
   logic [ScratchSlots-1:0][1:0][15:0] chroma_cbf;
   logic [NumAccs-1:0] acc_clear;
+  logic [ScratchSlots-1:0] chroma_clear;
   logic split_copy;
 
   // Step counters
   logic [1:0] block;
   logic [1:0] sub;
   logic [3:0] issue_index;
-  logic [3:0] chroma_block;
   logic [1:0] pu;
 
   logic [3:0] block_x4;
@@ -202,8 +189,14 @@ module tpz_tree_eval
       end
     end
     for (int s = 0; s < ScratchSlots; s++) begin
+      if (chroma_clear[s]) begin
+        acc_dist[ScratchSlots+s] <= '0;
+        acc_rate[ScratchSlots+s] <= '0;
+      end
+    end
+    for (int s = 0; s < ScratchSlots; s++) begin
       if (state == StLumaSetup) luma_cbf[s] <= '0;
-      if (acc_clear[ScratchSlots+s]) chroma_cbf[s] <= '0;
+      if (chroma_clear[s]) chroma_cbf[s] <= '0;
     end
     if (done_valid) begin
       logic [AccW-1:0] a;
@@ -226,18 +219,20 @@ module tpz_tree_eval
   logic [CostSumW-1:0] entry_rate;
   logic [2:0] best_index;
   logic cmp_done;
+  logic entry_ready;
 
   tpz_tree_cmp u_cmp (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .lambda    (lambda),
-      .start     (cmp_start),
-      .count     (cmp_count),
-      .feed      (cmp_feed),
-      .entry_dist(entry_dist),
-      .entry_rate(entry_rate),
-      .best_index(best_index),
-      .done      (cmp_done)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .lambda     (lambda),
+      .start      (cmp_start),
+      .count      (cmp_count),
+      .feed       (cmp_feed),
+      .entry_ready(entry_ready),
+      .entry_dist (entry_dist),
+      .entry_rate (entry_rate),
+      .best_index (best_index),
+      .done       (cmp_done)
   );
 
   // Most probable modes of the current PU
@@ -247,9 +242,9 @@ module tpz_tree_eval
   mode_t mpm_above;
   logic [2:0][CostSumW-1:0] cand_cost;
 
-  assign pu_x4 = state == StPuStart || state == StPuIssue || state == StPuWait || state == StPuCmp
+  assign pu_x4 = state == StPuStart || state == StPuIssue || state == StPuCmp
       ? cx4 + {3'b000, pu[0]} : cx4;
-  assign pu_y4 = state == StPuStart || state == StPuIssue || state == StPuWait || state == StPuCmp
+  assign pu_y4 = state == StPuStart || state == StPuIssue || state == StPuCmp
       ? cy4 + {3'b000, pu[1]} : cy4;
   assign mpm_left = (state != StLumaSetup && pu[0]) ? pu_mode[pu-2'd1] : left_mode;
   assign mpm_above = (state != StLumaSetup && pu[1]) ? pu_mode[pu-2'd2] : above_mode;
@@ -274,14 +269,7 @@ module tpz_tree_eval
   logic [CostSumW-1:0] sum0_rate;
   logic [3:0] split_q;
 
-  // Chroma candidates and groups
-  logic [2:0] next_cand;
-  logic [3:0][2:0] group_cand;
-  logic [3:0][1:0] group_slot;
-  logic [2:0] group_size;
-  logic chroma_best_valid;
-  logic [1:0] chroma_best_slot;
-  logic [2:0] chroma_best_cand;
+  // Chroma candidates
   logic held_valid;
   logic [1:0] held_slot;
   mode_t chroma_luma;
@@ -291,14 +279,27 @@ module tpz_tree_eval
   logic [15:0][2:0] cblk_log2;
   logic [15:0][3:0] cblk_idx;
 
-  function automatic logic [CostSumW-1:0] chroma_idx_cost(
-      input logic [2:0] index, input logic [NumCosts-1:0][CostW-1:0] table_in);
-    return index == 3'd4 ? cost_of(CostChromaDm, table_in) : cost_of(CostChromaOther, table_in);
-  endfunction
-
   // NxN slots and results
   logic [1:0] slot_a;
   logic [1:0] slot_b;
+
+  // Jobs in flight per accumulator. The chroma and NxN comparisons start as
+  // soon as their jobs are issued and take each entry once its jobs are back.
+  logic [NumAccs-1:0][3:0] acc_pending;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      acc_pending <= '0;
+    end else begin
+      for (int a = 0; a < NumAccs; a++) begin
+        logic issued;
+        logic returned;
+        issued   = req_valid && req_ready && AccW'(a) == {req.comp != CompY, req.slot};
+        returned = done_valid && AccW'(a) == {done.comp != CompY, done.slot};
+        acc_pending[a] <= acc_pending[a] + 4'(issued) - 4'(returned);
+      end
+    end
+  end
 
   // Comparison entries of each step
   logic [1:0] pu_entry_slot;
@@ -306,10 +307,9 @@ module tpz_tree_eval
   assign pu_entry_slot = cmp_feed == 3'd0 ? slot_a : slot_b;
 
   always_comb begin
-    logic [1:0] member;
-    member = chroma_best_valid ? 2'(cmp_feed - 3'd1) : cmp_feed[1:0];
-    entry_dist = '0;
-    entry_rate = '0;
+    entry_ready = 1'b1;
+    entry_dist  = '0;
+    entry_rate  = '0;
     case (state)
       StSplitCmp: begin
         if (cmp_feed == 3'd0) begin
@@ -330,20 +330,10 @@ module tpz_tree_eval
               + cand_cost[cmp_feed[1:0]] + part_cost;
         end
       end
-      StChromaCmp: begin
-        if (chroma_best_valid && cmp_feed == 3'd0) begin
-          entry_dist = acc_dist[ScratchSlots+int'(chroma_best_slot)];
-          entry_rate = acc_rate[ScratchSlots+int'(chroma_best_slot)] +
-              chroma_idx_cost(chroma_best_cand, cost);
-        end else begin
-          entry_dist = acc_dist[ScratchSlots+int'(group_slot[member])];
-          entry_rate = acc_rate[ScratchSlots+int'(group_slot[member])] +
-              chroma_idx_cost(group_cand[member], cost);
-        end
-      end
       StPuCmp: begin
-        entry_dist = acc_dist[pu_entry_slot];
-        entry_rate = acc_rate[pu_entry_slot] + cand_cost[cmp_feed[1:0]];
+        entry_ready = acc_pending[pu_entry_slot] == '0;
+        entry_dist  = acc_dist[pu_entry_slot];
+        entry_rate  = acc_rate[pu_entry_slot] + cand_cost[cmp_feed[1:0]];
       end
       StHypCmp: begin
         entry_dist = cmp_feed == 3'd0 ? hyp_2n.distortion : hyp_nxn.distortion;
@@ -396,19 +386,6 @@ module tpz_tree_eval
           step_req.cbf_idx = {block, sub};
         end
       end
-      StChromaIssue: begin
-        logic [1:0] member;
-        member = issue_index[2:1];
-        step_jobs = {group_size, 1'b0};
-        step_req.comp = issue_index[0] ? CompCr : CompCb;
-        step_req.x4 = cblk_x4[chroma_block];
-        step_req.y4 = cblk_y4[chroma_block];
-        step_req.log2 = cblk_log2[chroma_block];
-        step_req.cbf_idx = cblk_idx[chroma_block];
-        step_req.mode = chroma_mode(group_cand[member], chroma_luma);
-        step_req.slot = group_slot[member];
-        step_req.src = MapW'(group_slot[member]);
-      end
       StPuIssue: begin
         step_jobs = {2'b00, nxn_count[pu]};
         step_req.comp = CompY;
@@ -424,9 +401,60 @@ module tpz_tree_eval
     endcase
   end
 
-  assign req = step_req;
-  assign req_valid = (state == StLumaIssue || state == StChromaIssue || state == StPuIssue)
-      && issue_index < step_jobs;
+  // Chroma sequence
+  logic chroma_valid;
+  req_t chroma_req;
+  logic chroma_take;
+  logic chroma_idle;
+  logic [1:0] chroma_best_slot;
+  logic [2:0] chroma_best_cand;
+  logic [DistW-1:0] chroma_best_dist;
+  logic [CostSumW-1:0] chroma_best_rate;
+
+  tpz_tree_chroma u_chroma (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .lambda     (lambda),
+      .dm_cost    (cost_of(CostChromaDm, cost)),
+      .other_cost (cost_of(CostChromaOther, cost)),
+      .start      (chroma_go),
+      .fallback   (fb),
+      .held_valid (held_valid),
+      .held_slot  (held_slot),
+      .luma_mode  (chroma_luma),
+      .cu_x4      (cx4),
+      .cu_y4      (cy4),
+      .cu_log2    (clog2),
+      .blocks     (chroma_blocks),
+      .block_x4   (cblk_x4),
+      .block_y4   (cblk_y4),
+      .block_log2 (cblk_log2),
+      .block_idx  (cblk_idx),
+      .idle       (chroma_idle),
+      .done       (chroma_done),
+      .best_slot  (chroma_best_slot),
+      .best_dist  (chroma_best_dist),
+      .best_rate  (chroma_best_rate),
+      .best_cand  (chroma_best_cand),
+      .req_valid  (chroma_valid),
+      .req        (chroma_req),
+      .take       (chroma_take),
+      .lanes_idle (lanes_idle),
+      .acc_dist   (acc_dist[NumAccs-1:ScratchSlots]),
+      .acc_rate   (acc_rate[NumAccs-1:ScratchSlots]),
+      .acc_pending(acc_pending[NumAccs-1:ScratchSlots]),
+      .clear      (chroma_clear)
+  );
+
+  // The luma sequence goes first when both have a job
+  logic main_valid;
+  logic main_take;
+
+  assign main_valid = (state == StLumaIssue || state == StPuIssue) && issue_index < step_jobs;
+  assign req_valid = main_valid || chroma_valid;
+  assign req = main_valid ? step_req : chroma_req;
+  assign main_take = main_valid && req_ready;
+  assign chroma_take = !main_valid && chroma_valid && req_ready;
 
   // Chroma blocks of a hypothesis, in coding order
   task automatic build_chroma_blocks(input logic [3:0] split_in, input logic nxn);
@@ -474,15 +502,36 @@ module tpz_tree_eval
     chroma_blocks <= count;
   endtask
 
+  // The next sub-block of the split trial needs only the result of the one
+  // before, so it goes out while the candidates of the block still run.
+  logic trial_done;
+  logic trial_pending;
+  logic trial_back;
+
+  assign trial_done = done_valid && done.comp == CompY && done.slot == 2'd3;
+  assign trial_back = trial_done || !trial_pending;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      trial_pending <= 1'b0;
+    end else if (req_valid && req_ready && req.trial) begin
+      trial_pending <= 1'b1;
+    end else if (trial_done) begin
+      trial_pending <= 1'b0;
+    end
+  end
+
   // Main sequence
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state <= StIdle;
+      chroma_go <= 1'b0;
       issue_index <= '0;
       eval_done <= 1'b0;
     end else begin
       eval_done <= 1'b0;
-      if (req_valid && req_ready) issue_index <= issue_index + 4'd1;
+      chroma_go <= 1'b0;
+      if (main_take) issue_index <= issue_index + 4'd1;
       case (state)
         StIdle: begin
           if (start) state <= has_2n ? StLumaSetup : StPuStart;
@@ -506,15 +555,17 @@ module tpz_tree_eval
           state <= StLumaIssue;
         end
         StLumaIssue: begin
-          if (req_valid && req_ready && issue_index + 4'd1 == step_jobs) state <= StLumaWait;
+          if (main_take && issue_index + 4'd1 == step_jobs) state <= StLumaWait;
         end
         StLumaWait: begin
-          if (lanes_idle && !done_valid) begin
-            if (do_split && sub != 2'd3) begin
+          if (do_split && sub != 2'd3) begin
+            if (trial_back) begin
               sub <= sub + 2'd1;
               issue_index <= others + 4'd1;
               state <= StLumaIssue;
-            end else if (do_split) begin
+            end
+          end else if (lanes_idle) begin
+            if (do_split) begin
               state <= StSplitCmp;
             end else begin
               state <= StBlockEnd;
@@ -560,86 +611,13 @@ module tpz_tree_eval
             chroma_luma <= luma_cand[w];
             build_chroma_blocks(w == 2'd0 ? split_q : 4'd0, 1'b0);
             held_valid <= 1'b0;
-            state <= StChromaSetup;
+            chroma_go <= 1'b1;
+            chroma_nxn <= 1'b0;
+            state <= do_nxn ? StPuStart : StChromaRun;
           end
         end
-
-        // Chroma candidates in groups over the free slots
-        StChromaSetup: begin
-          next_cand <= fb ? 3'd4 : 3'd0;
-          chroma_best_valid <= 1'b0;
-          state <= StChromaGroup;
-        end
-        StChromaGroup: begin
-          logic [2:0] size;
-          logic [2:0] cand_index;
-          size = '0;
-          cand_index = next_cand;
-          for (int s = 0; s < ScratchSlots; s++) begin
-            if (!(held_valid && held_slot == 2'(s)) && !(chroma_best_valid && chroma_best_slot == 2'(s))
-                && cand_index <= 3'd4) begin
-              group_cand[size[1:0]] <= cand_index;
-              group_slot[size[1:0]] <= 2'(s);
-              size = size + 3'd1;
-              cand_index = cand_index + 3'd1;
-            end
-          end
-          group_size <= size;
-          next_cand <= cand_index;
-          chroma_block <= '0;
-          issue_index <= '0;
-          state <= StChromaIssue;
-        end
-        StChromaIssue: begin
-          if (req_valid && req_ready && issue_index + 4'd1 == step_jobs) state <= StChromaWait;
-        end
-        StChromaWait: begin
-          if (lanes_idle && !done_valid) begin
-            if (chroma_block + 4'd1 != chroma_blocks) begin
-              chroma_block <= chroma_block + 4'd1;
-              issue_index <= '0;
-              state <= StChromaIssue;
-            end else begin
-              state <= StChromaCmp;
-            end
-          end
-        end
-        StChromaCmp: begin
-          if (cmp_done) begin
-            if (!chroma_best_valid || best_index != 3'd0) begin
-              logic [1:0] member;
-              member = chroma_best_valid ? 2'(best_index - 3'd1) : best_index[1:0];
-              chroma_best_slot <= group_slot[member];
-              chroma_best_cand <= group_cand[member];
-            end
-            chroma_best_valid <= 1'b1;
-            state <= next_cand > 3'd4 ? StChromaEnd : StChromaGroup;
-          end
-        end
-        StChromaEnd: begin
-          if (!nxn_phase) begin
-            hyp_2n.chroma_slot <= chroma_best_slot;
-            hyp_2n.chroma_cbf <= chroma_cbf[chroma_best_slot];
-            hyp_2n.chroma_idx <= chroma_best_cand;
-            hyp_2n.distortion <= hyp_2n.distortion + acc_dist[ScratchSlots+int'(chroma_best_slot)];
-            hyp_2n.rate <= hyp_2n.rate + acc_rate[ScratchSlots+int'(chroma_best_slot)]
-                + chroma_idx_cost(
-                chroma_best_cand, cost
-            );
-            state <= do_nxn ? StPuStart : StResult;
-          end else begin
-            hyp_nxn.chroma_slot <= chroma_best_slot;
-            hyp_nxn.chroma_cbf <= chroma_cbf[chroma_best_slot];
-            hyp_nxn.chroma_idx <= chroma_best_cand;
-            hyp_nxn.distortion <= hyp_nxn.distortion + acc_dist[ScratchSlots+int'(chroma_best_slot)];
-            hyp_nxn.rate <= hyp_nxn.rate + acc_rate[ScratchSlots+int'(chroma_best_slot)]
-                + chroma_idx_cost(
-                chroma_best_cand, cost
-            ) + cost_of(
-                CostPartNxN, cost
-            );
-            state <= do_2n ? StHypCmp : StResult;
-          end
+        StChromaRun: begin
+          if (chroma_done) state <= chroma_nxn && do_2n ? StHypCmp : StResult;
         end
 
         // NxN, PU by PU
@@ -656,19 +634,16 @@ module tpz_tree_eval
             nxn_phase <= 1'b1;
             hyp_nxn <= '0;
             hyp_nxn.part_nxn <= 1'b1;
-            held_valid <= do_2n;
-            held_slot <= hyp_2n.chroma_slot;
           end else begin
-            for (int k = 0; k < 3; k++) cand_cost[k] <= mode_cost(nxn_cand[pu][k], mpm, cost);
             issue_index <= '0;
             state <= StPuIssue;
           end
         end
         StPuIssue: begin
-          if (req_valid && req_ready && issue_index + 4'd1 == step_jobs) state <= StPuWait;
-        end
-        StPuWait: begin
-          if (lanes_idle && !done_valid) state <= StPuCmp;
+          if (issue_index == '0) begin
+            for (int k = 0; k < 3; k++) cand_cost[k] <= mode_cost(nxn_cand[pu][k], mpm, cost);
+          end
+          if (main_take && issue_index + 4'd1 == step_jobs) state <= StPuCmp;
         end
         StPuCmp: begin
           if (cmp_done) begin
@@ -682,13 +657,25 @@ module tpz_tree_eval
             hyp_nxn.rate <= hyp_nxn.rate + acc_rate[win_b ? slot_b : slot_a] + cand_cost[best_index[1:0]];
             if (pu == 2'd3) begin
               hyp_nxn.luma_slot <= slot_a;
-              chroma_luma <= pu_mode[0];
-              build_chroma_blocks(4'd0, 1'b1);
-              state <= StChromaSetup;
+              state <= StPuDone;
             end else begin
               pu <= pu + 2'd1;
-              state <= StPuStart;
+              issue_index <= '0;
+              state <= StPuIssue;
             end
+          end
+        end
+
+        // The NxN chroma waits for the 2Nx2N chroma, whose winner it holds
+        StPuDone: begin
+          if (chroma_idle && !chroma_go) begin
+            chroma_luma <= pu_mode[0];
+            build_chroma_blocks(4'd0, 1'b1);
+            held_valid <= do_2n;
+            held_slot <= hyp_2n.chroma_slot;
+            chroma_go <= 1'b1;
+            chroma_nxn <= 1'b1;
+            state <= StChromaRun;
           end
         end
 
@@ -714,6 +701,23 @@ module tpz_tree_eval
         end
         default: state <= StIdle;
       endcase
+
+      // Chroma winner into its hypothesis
+      if (chroma_done) begin
+        if (!chroma_nxn) begin
+          hyp_2n.chroma_slot <= chroma_best_slot;
+          hyp_2n.chroma_cbf <= chroma_cbf[chroma_best_slot];
+          hyp_2n.chroma_idx <= chroma_best_cand;
+          hyp_2n.distortion <= hyp_2n.distortion + chroma_best_dist;
+          hyp_2n.rate <= hyp_2n.rate + chroma_best_rate;
+        end else begin
+          hyp_nxn.chroma_slot <= chroma_best_slot;
+          hyp_nxn.chroma_cbf <= chroma_cbf[chroma_best_slot];
+          hyp_nxn.chroma_idx <= chroma_best_cand;
+          hyp_nxn.distortion <= hyp_nxn.distortion + chroma_best_dist;
+          hyp_nxn.rate <= hyp_nxn.rate + chroma_best_rate + cost_of(CostPartNxN, cost);
+        end
+      end
     end
   end
 
@@ -730,7 +734,7 @@ module tpz_tree_eval
         acc_clear[3] = 1'b1;
       end
       StLumaWait: begin
-        if (lanes_idle && !done_valid && do_split) begin
+        if (lanes_idle && do_split) begin
           if (sub == 2'd3) cmp_start = 1'b1;
         end
       end
@@ -738,27 +742,15 @@ module tpz_tree_eval
         if (block + 2'd1 == num_blocks[1:0] || num_blocks == 3'd4 && block == 2'd3)
           cmp_start = 1'b1;
       end
-      StChromaGroup: begin
-        for (int s = 0; s < ScratchSlots; s++) begin
-          if (!(held_valid && held_slot == 2'(s)) && !(chroma_best_valid && chroma_best_slot == 2'(s))) begin
-            acc_clear[ScratchSlots+s] = 1'b1;
-          end
-        end
-      end
-      StChromaWait: begin
-        if (lanes_idle && !done_valid && chroma_block + 4'd1 == chroma_blocks) cmp_start = 1'b1;
-      end
-      StPuStart: begin
-        if (nxn_phase) begin
+      StPuIssue: begin
+        if (issue_index == '0) begin
           acc_clear[{1'b0, slot_a}] = 1'b1;
           acc_clear[{1'b0, slot_b}] = 1'b1;
         end
+        if (main_take && issue_index + 4'd1 == step_jobs) cmp_start = 1'b1;
       end
-      StPuWait: begin
-        if (lanes_idle && !done_valid) cmp_start = 1'b1;
-      end
-      StChromaEnd: begin
-        if (nxn_phase && do_2n) cmp_start = 1'b1;
+      StChromaRun: begin
+        if (chroma_done && chroma_nxn && do_2n) cmp_start = 1'b1;
       end
       StSplitCmp: begin
         if (cmp_done && best_index == 3'd1) split_copy = 1'b1;
@@ -768,7 +760,6 @@ module tpz_tree_eval
     case (state)
       StSplitCmp: cmp_count = 3'd2;
       StLumaCmp: cmp_count = {1'b0, luma_count};
-      StChromaCmp: cmp_count = group_size + (chroma_best_valid ? 3'd1 : 3'd0);
       StPuCmp: cmp_count = {1'b0, nxn_count[pu]};
       StHypCmp: cmp_count = 3'd2;
       default: ;

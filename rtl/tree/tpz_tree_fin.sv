@@ -1,6 +1,7 @@
 // Finalize of a kept CU: its edges go into the final map and its modes into
 // the mode map, its winner is committed from the scratch slots region by
-// region, and its decision list entries are written from the CU's first slot.
+// region, and its decision list entries are written from the CU's first slot
+// while the copies and commits go on.
 module tpz_tree_fin
   import tpz_pkg::*;
   import tpz_tree_pkg::*;
@@ -53,6 +54,7 @@ module tpz_tree_fin
   } state_e;
 
   state_e state;
+  logic list_busy;
   logic [1:0] copy_step;
   logic [2:0] commit_step;
   logic [2:0] commits;
@@ -79,8 +81,6 @@ module tpz_tree_fin
           if (start) begin
             copy_step <= '0;
             commit_step <= '0;
-            addr <= dl_addr;
-            list_step <= '0;
             state <= StCopy;
           end
         end
@@ -95,15 +95,34 @@ module tpz_tree_fin
           end
         end
         StList: begin
-          addr <= addr + 1'b1;
-          list_step <= list_step + 5'd1;
-          if (list_last) begin
+          if (!list_busy || list_last) begin
             done  <= 1'b1;
             state <= StIdle;
           end
         end
         default: state <= StIdle;
       endcase
+    end
+  end
+
+  // The list entries are written beside the copies and commits
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      list_busy <= 1'b0;
+    end else if (state == StIdle && start) begin
+      list_busy <= 1'b1;
+    end else if (list_busy && list_last) begin
+      list_busy <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state == StIdle && start) begin
+      addr <= dl_addr;
+      list_step <= '0;
+    end else if (list_busy) begin
+      addr <= addr + 1'b1;
+      list_step <= list_step + 5'd1;
     end
   end
 
@@ -150,7 +169,7 @@ module tpz_tree_fin
   assign commit_req_valid = state == StCommit;
 
   // Decision list entries of the CU, in the order of the syntax stream
-  assign dl_wr_en = state == StList;
+  assign dl_wr_en = list_busy;
   assign dl_wr_addr = addr;
   assign dl_next = addr;
 

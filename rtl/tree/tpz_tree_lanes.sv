@@ -1,6 +1,6 @@
 // Job issue to the two RDO lanes, result return and scratch-to-store commits.
-// A job request fetches its references from the edge maps, is substituted and
-// waits in its lane's register. Its bookkeeping stays in a small table under
+// A job request fetches its references from the edge maps, waits in a short
+// queue and is substituted on its way into its lane's register. Its bookkeeping stays in a small table under
 // the job ID, so results may come back in any order. Commits wait in one queue
 // in program order and go to their lane once no commit of the other lane that
 // is still writing overlaps them.
@@ -147,7 +147,22 @@ module tpz_tree_lanes
     end
   end
 
-  // Request stage: references are read while the job waits one cycle here
+  // Request pipeline. The edge maps pick each unit's source in the request
+  // cycle and return the samples in the next (gather stage), and the job then
+  // waits in a two-entry queue for its lane. A request is taken only if the
+  // queue can take it, because the samples are never read twice.
+  typedef struct packed {
+    req_t req;
+    logic [FlightW-1:0] id;
+    logic [MaxRefs-1:0][SampleW-1:0] refs;
+    logic [MaxRefs-1:0] avail;
+  } staged_t;
+
+  logic gather_valid;
+  req_t gather_req;
+  logic [FlightW-1:0] gather_id;
+  staged_t staged[2];
+  logic [1:0] staged_count;
   logic stage_valid;
   // Only the lane, buffer and block fields of the held request go to the lane
   /* verilator lint_off UNUSEDSIGNAL */
@@ -157,34 +172,48 @@ module tpz_tree_lanes
   logic [NumLanes-1:0] job_valid;
   logic [NumLanes-1:0] job_ready;
   logic stage_move;
+  logic [1:0] staged_next;
   logic [MaxRefs-1:0][SampleW-1:0] subst_refs;
 
+  assign stage_valid = staged_count != '0;
+  assign stage_req = staged[0].req;
+  assign stage_id = staged[0].id;
   assign job_ready = {job1.ready, job0.ready};
   assign stage_move = stage_valid && (!job_valid[stage_req.slot[0]] || job_ready[stage_req.slot[0]]);
-  assign req_ready = rst_n && free_found && !req_blocked && (!stage_valid || stage_move);
+  assign staged_next = staged_count + 2'(gather_valid) - 2'(stage_move);
+  assign req_ready = rst_n && free_found && !req_blocked && staged_next <= 2'd1;
   assign ref_valid = req_valid && req_ready;
   assign ref_req = req;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      stage_valid <= 1'b0;
-    end else if (ref_valid) begin
-      stage_valid <= 1'b1;
-    end else if (stage_move) begin
-      stage_valid <= 1'b0;
+      gather_valid <= 1'b0;
+      staged_count <= '0;
+    end else begin
+      gather_valid <= ref_valid;
+      staged_count <= staged_next;
     end
   end
 
   always_ff @(posedge clk) begin
     if (ref_valid) begin
-      stage_req <= req;
-      stage_id  <= free_id;
+      gather_req <= req;
+      gather_id  <= free_id;
+    end
+    if (stage_move) staged[0] <= staged[1];
+    if (gather_valid) begin
+      staged[1'(staged_count-2'(stage_move))] <= '{
+          req: gather_req,
+          id: gather_id,
+          refs: ref_samples,
+          avail: ref_avail
+      };
     end
   end
 
   tpz_ref_subst u_subst (
-      .refs_in     (ref_samples),
-      .avail_in    (ref_avail),
+      .refs_in     (staged[0].refs),
+      .avail_in    (staged[0].avail),
       .log2_size   (stage_req.log2),
       .bit_depth_10(bit_depth_10),
       .refs_out    (subst_refs)
@@ -299,7 +328,7 @@ module tpz_tree_lanes
     end
   end
 
-  assign idle = flight_busy == '0 && !stage_valid && job_valid == '0;
+  assign idle = flight_busy == '0 && !gather_valid && !stage_valid && job_valid == '0;
 
   // Commit dispatch
   logic head_valid;

@@ -81,13 +81,4 @@ package tpz_tree_pkg;
         && {1'b0, a.y4} < b_end_y && {1'b0, b.y4} < a_end_y;
   endfunction
 
-  // J = D + ((lambda * R) >> 12)
-  function automatic logic [JW-1:0] rd_cost(input logic [DistW-1:0] distortion,
-                                            input logic [CostSumW-1:0] rate,
-                                            input logic [LambdaRdoW+3:0] lambda);
-    logic [LambdaRdoW+CostSumW+3:0] product;
-    product = (LambdaRdoW + CostSumW + 4)'(lambda) * (LambdaRdoW + CostSumW + 4)'(rate);
-    return JW'(distortion) + JW'(product >> 12);
-  endfunction
-
 endpackage

@@ -145,14 +145,21 @@ module tpz_tree_walk
   assign guard_split_now = nom >= NomW'(guard_split);
   assign guard_fallback_now = nom >= NomW'(guard_fallback);
 
-  // Candidate reads: the 2Nx2N PU, then the four NxN PUs
+  // Candidate reads: the 2Nx2N PU, then the four NxN PUs, one a cycle
   logic [PuIdxW-1:0] read_pu;
+  logic [2:0] fetch_index;
+  logic read_en;
+  logic read_last;
+
+  assign read_last = read_index == (cur.has_nxn ? 3'd4 : 3'd0) || (!cur.has_2n && read_index == 3'd4);
+  assign read_en = state == StRead || (state == StReadWait && !read_last);
+  assign fetch_index = state == StReadWait ? read_index + 3'd1 : read_index;
 
   always_comb begin
     logic [7:0] z;
     logic [1:0] pu_index;
     pu_index = '0;
-    if (read_index == 3'd0) begin
+    if (fetch_index == 3'd0) begin
       z = zscan(cur.x4, cur.y4);
       case (depth)
         2'd0: read_pu = PuIdxW'(0);
@@ -161,17 +168,12 @@ module tpz_tree_walk
         default: read_pu = PuIdxW'(21) + PuIdxW'(z >> 2);
       endcase
     end else begin
-      pu_index = 2'(read_index - 3'd1);
+      pu_index = 2'(fetch_index - 3'd1);
       z = zscan(cur.x4 + {3'b000, pu_index[0]}, cur.y4 + {3'b000, pu_index[1]});
       read_pu = PuIdxW'(85) + PuIdxW'(z);
     end
   end
 
-  logic read_en;
-  logic read_last;
-
-  assign read_en = state == StRead;
-  assign read_last = read_index == (cur.has_nxn ? 3'd4 : 3'd0) || (!cur.has_2n && read_index == 3'd4);
   assign cand_rd.en = read_en;
   assign cand_rd.half = cand_half;
   assign cand_rd.pu = read_pu;
@@ -220,12 +222,33 @@ module tpz_tree_walk
 
   assign hyp_any = cur.has_2n || cur.has_nxn;
 
-  always_ff @(posedge clk) begin
-    if (state == StJudge) begin
-      j_unsplit <= rd_cost(hyp_dist, hyp_rate + CostSumW'(split_cost0), lambda);
-      j_split   <= rd_cost(cur.split_dist, cur.split_rate + CostSumW'(split_cost1), lambda);
-    end
-  end
+  logic judge_start;
+  logic unsplit_valid;
+  logic split_valid;
+
+  assign judge_start = state == StEval && eval_done;
+
+  tpz_tree_rdcost u_unsplit_cost (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .lambda   (lambda),
+      .in_valid (judge_start),
+      .in_dist  (hyp_dist),
+      .in_rate  (hyp_rate + CostSumW'(split_cost0)),
+      .out_valid(unsplit_valid),
+      .out_j    (j_unsplit)
+  );
+
+  tpz_tree_rdcost u_split_cost (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .lambda   (lambda),
+      .in_valid (judge_start),
+      .in_dist  (cur.split_dist),
+      .in_rate  (cur.split_rate + CostSumW'(split_cost1)),
+      .out_valid(split_valid),
+      .out_j    (j_split)
+  );
 
   // Walk
   logic keep_unsplit;
@@ -299,12 +322,8 @@ module tpz_tree_walk
         StReadWait: begin
           if (read_index == 3'd0) frame[depth].cand <= cand_rd.rdata;
           else nxn_cand[read_index[1:0]-2'd1] <= cand_rd.rdata;
-          if (read_last) begin
-            state <= StCost;
-          end else begin
-            read_index <= read_index + 3'd1;
-            state <= StRead;
-          end
+          if (read_last) state <= StCost;
+          else read_index <= read_index + 3'd1;
         end
 
         StCost: begin
@@ -341,7 +360,7 @@ module tpz_tree_walk
           if (eval_done) state <= StJudge;
         end
         StJudge: begin
-          state <= StDecide;
+          if (unsplit_valid && split_valid) state <= StDecide;
         end
         StDecide: begin
           if (keep_unsplit) begin

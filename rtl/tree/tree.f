@@ -4,7 +4,9 @@ rtl/tree/tpz_tree_edge.sv
 rtl/tree/tpz_tree_lanes.sv
 rtl/tree/tpz_tree_modes.sv
 rtl/tree/tpz_tree_tt.sv
+rtl/tree/tpz_tree_rdcost.sv
 rtl/tree/tpz_tree_cmp.sv
+rtl/tree/tpz_tree_chroma.sv
 rtl/tree/tpz_tree_fin.sv
 rtl/tree/tpz_tree_eval.sv
 rtl/tree/tpz_tree_walk.sv

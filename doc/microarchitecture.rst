@@ -116,19 +116,21 @@ parent and gets the rest of its list once the previous PU is written. The MPMs
 of a PU are looked up only when its costs are sorted, so they always see the
 final rough modes of its neighbours.
 
-Measured with the largest caps (``RMD_CAP`` of 10) on noise content:
+The cycles from taking a CTU to handing it over, with ``RMD_CAP`` of 10 at
+every depth searched, on 128x128 pictures:
 
-======================  ==============
-Depths searched         Cycles per CTU
-======================  ==============
-2 and 3                 2,950
-3 and 4                 4,313
-0 to 4                  8,078
-======================  ==============
+======================  ===============  ==================
+Depths searched         Noise            Gradient
+======================  ===============  ==================
+2 and 3                 2,872            2,711
+3 and 4                 3,891            3,797
+0 to 4                  8,063            7,810
+======================  ===============  ==================
 
-Two depths at 2 and 3 stay within about 400 cycles of the 2,560 cycles of
-prediction. At 3 and 4 the 4x4 PUs form a chain in which most PUs wait on the
-PU before them, and about six cycles per 4x4 PU of that wait remain exposed.
+Depths 2 and 3 stay within about 300 cycles of their 2,560 cycles of
+prediction. Depths 3 and 4 also predict for 2,560 cycles but take about 1,300
+more, nearly all of it in the chain of 4x4 PUs, where a PU whose list depends
+on the PU just before it waits about five cycles for that PU's result.
 
 Lanes
 -----
@@ -139,67 +141,99 @@ substitution. The lane smooths the references itself, predicts, transforms,
 quantizes, reconstructs and writes the block's levels and samples into one of
 its two scratch buffers. The result returns the job's ID, ``D``, the rate of
 the block (coded block flag and levels), the coded block flag and the bottom
-row and right column of the reconstruction. Every scratch write of a job is
-done before its result is valid. A commit then copies a square region of a
-scratch buffer into the final store through the lane's ``tpz_fs_wr_if`` port,
-one word a cycle, and pulses ``done`` with the last word. Lane ``L`` writes
-bank ``L``.
+row and right column of the reconstruction. A commit copies a square region
+of a scratch buffer into the final store through the lane's ``tpz_fs_wr_if``
+port, one word a cycle, and pulses ``done`` with the last word. Lane ``L``
+writes bank ``L``. The last scratch write of a job lands at the end of the
+first cycle its result is valid, and a commit reads from the cycle after it is
+taken, so a commit taken with the result or later sees the job's data.
 
 CTU start and original cache
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The original cache holds two CTUs and is shared by the lanes. A CTU start is
 taken once neither lane still reads the region of the CTU before last, and its
-fill copies the source slot in 384 cycles, after which the slot goes back to
+fill copies the source slot in 193 cycles, after which the slot goes back to
 fetch and the lanes take jobs again. Every job offered after a start belongs to
 the new CTU, so a lane holds its jobs while that fill runs. The cache keeps
 4-sample quads in four banks, quad ``(row, col4)`` in bank
 ``col4[1:0] ^ {row[0], row[1]}``. The four quads of a beat (four rows of one
 quad for 4x4, two rows of two quads for 8x8, one row of four quads otherwise)
-always fall in different banks. Each bank is held twice, one copy per lane, so
-the lanes never wait for each other.
+always fall in different banks. Each bank has two halves by ``col4[2]``, so a
+fill writes all eight quads of a slot word in one cycle, and each bank is held
+twice, one copy per lane, so the lanes never wait for each other.
 
 Block pipeline
 ~~~~~~~~~~~~~~
 
 A beat is 16 samples: a whole 4x4 block, two rows of an 8x8 block, a row of a
-16x16 block or half a row of a 32x32 block. Every block goes through the same
-pipeline: prediction with the original read, residual, forward row pass,
-transposer, forward column pass, quantization (rate and level scratch write
-branch off here), dequantization, inverse column pass, transposer, inverse row
-pass and reconstruction with SSE. The row and column passes handle four 4-point
-lines (DST for luma 4x4), two 8-point lines, one 16-point line or half a
-32-point line. A 32-point line takes two beats, which we fold into an even half
-for the 16-point unit and an odd half with its own products, so 32x32
-coefficients leave the column pass as even rows then odd rows of each column.
+16x16 block or half a row of a 32x32 block. Blocks of 8x8 and up go through
+the long pipeline: prediction with the original read, residual, forward row
+pass, transposer, forward column pass, quantization (rate and level scratch
+write branch off here), dequantization, inverse column pass, transposer,
+inverse row pass and reconstruction with SSE. The row and column passes handle
+two 8-point lines, one 16-point line or half a 32-point line. A 32-point line
+takes two beats, which we fold into an even half for the 16-point unit and an
+odd half with its own products, so 32x32 coefficients leave the column pass as
+even rows then odd rows of each column.
+
+A 4x4 block is one beat and needs no transposer, because the beat already
+holds the whole block. It takes the short path (``tpz_rdo_short``) in place of
+the four long passes. One unit runs the forward row and column passes in two
+cycles and another runs both inverse passes in two cycles, with the turn
+between the passes done by wiring. Quantization, dequantization, rate and
+reconstruction are shared with the long pipeline.
 
 The transposers keep element ``(a, c)`` in one of sixteen banks chosen so that
 a row beat and a column beat each touch every bank once:
-``4a + c`` (4x4), ``{a[0], (a + c)[2:0]}`` (8x8), ``(a + c) mod 16`` (16x16) and
-``(a + c/2) mod 16`` (32x32). A block is read out from the cycle after its last
-beat is written, and the second buffer takes the next block meanwhile.
+``{a[0], (a + c)[2:0]}`` (8x8), ``(a + c) mod 16`` (16x16) and
+``(a + c/2) mod 16`` (32x32). A block is read out from the cycle its last beat
+is written. A bank returns the old word when it is read and written at the
+same address, so that first read takes the elements of the last beat from a
+bypass register instead. The second buffer takes the next block meanwhile.
 
 Every stage has a fixed latency for a block size and nothing stalls once a job
-is taken. The lane spaces its accepts so that the beats of two jobs never meet:
+is taken.
+
+==========================================  ======
+Stage                                       Cycles
+==========================================  ======
+job accept to first prediction beat         4
+forward pass, row or column                 3
+transposer, last beat in to first beat out  1
+quantization                                2
+dequantization                              1
+inverse pass, column or row                 3
+reconstruction to result                    2
+short path, forward or inverse              2
+each pass of a 32-point line                +1
+==========================================  ======
+
+The result is presented in the cycle the SSE is complete when the result port
+is free. Otherwise it waits in the lane's result queue and leaves in context
+order. The lane spaces its accepts so that the beats of two jobs never meet:
 after a job of ``n`` beats at cycle ``s``, a job of ``n'`` beats is taken at
-``s' >= s + n`` and ``s' + 2n' + E' >= s + 3n + E``, where ``E`` is 4 for a
-32x32 block and 0 otherwise. Same-size jobs therefore follow at one per ``n``
-cycles (a 4x4 every cycle, a 32x32 every 64), and a small job after a large
-one waits until the large one has passed its second transposer.
+``s' >= s + n`` and ``s' + 2n' + E' >= s + 3n + E``. ``E`` is 4 for a 32x32
+block, -10 for a 4x4 block (the cycles its short path saves) and 0 otherwise.
+Same-size jobs therefore follow at one per ``n`` cycles (a 4x4 every cycle, a
+32x32 every 64), and a small job after a large one waits until the large one
+has passed its second transposer. For example, a 4x4 job after an 8x8 job is
+taken 20 cycles later, and its result comes one cycle after the 8x8 result.
 
-=================  =====  ==========================================
-Block              Beats  First prediction beat to result (cycles)
-=================  =====  ==========================================
-4x4                1      32
-8x8                4      41
-16x16              16     77
-32x32              64     225
-=================  =====  ==========================================
+=================  =====  ===================  ===================
+Block              Beats  From first beat      From job accept
+=================  =====  ===================  ===================
+4x4                1      9                    13
+8x8                4      28                   32
+16x16              16     64                   68
+32x32              64     212                  216
+=================  =====  ===================  ===================
 
-Job accept to first prediction beat takes 4 more cycles. The 8x8, 16x16 and
-32x32 figures are 13 cycles above the 28, 64 and 210 that the schedule needs
-for dependency chains. Chain jobs are not yet read out ahead of background
-blocks, and results return in issue order.
+The table gives cycles to the result with the result port ready. The 8x8 and
+16x16 figures meet the 28 and 64 cycles that the schedule needs for dependency
+chains when counted from the first prediction beat, and 32x32 is 2 cycles
+over 210. Chain jobs are not yet read out ahead of background blocks, and
+results return in issue order.
 
 Scratch and commits
 ~~~~~~~~~~~~~~~~~~~
@@ -240,13 +274,21 @@ hypotheses are then coded in the lanes' scratch buffers, and if the unsplit
 side wins the split decision, its winner is committed over the children and
 its decision list entries replace theirs.
 
-A hypothesis is coded in steps. A step issues every independent job it can,
-waits for all their results and compares J in rank order. For a 2Nx2N CU the
-first step carries every luma candidate of the first block of size ``L`` and
-the first sub-block of the transform split trial, and the three other
-sub-blocks follow one step each. The chroma candidates go in two groups, four
-candidates and then the last one, each candidate with its Cb and Cr blocks on
-one lane. NxN takes one step per PU with both candidates side by side.
+A hypothesis is coded in steps. A step issues every independent job it can
+and compares J in rank order, taking each entry as soon as the results of its
+slot are back. For a 2Nx2N CU the first step carries every luma candidate of
+the first block of size ``L`` and the first sub-block of the transform split
+trial, and each later sub-block goes out as soon as the result before it
+returns. The chroma candidates go in two groups, four candidates and then the
+last one, each candidate with its Cb and Cr blocks on one lane. At 8x8 the
+2Nx2N chroma runs in its own unit (``tpz_tree_chroma``) beside the NxN PUs,
+which take one step each with both candidates side by side. The decision list
+is written while the copies and commits run.
+
+J is computed in a pipeline (``tpz_tree_rdcost``). The 28x24 product of lambda
+and rate is built from four 14x12 partial products, and the ``>> 12`` applies
+to the lowest one alone, because the other three are multiples of 2^12. A
+fourth stage compares.
 
 Every job writes one of four scratch slots, a slot being one buffer of one
 lane (lane = bit 0, buffer = bit 1). The slots are given out so that a winner
@@ -274,7 +316,12 @@ References come from edge maps. Each map keeps the bottom row and right column
 of every 4x4 unit of the CTU, and there is one final map and one map per slot.
 A job reads units outside its CU from the final map, units inside its CU from
 its chain's slot map and units inside the split trial's block from slot 3.
-Availability follows the z-scan rule and the picture edges. Units off the CTU
+Availability follows the z-scan rule and the picture edges. The gather
+registers the source, address and availability of every unit in the request
+cycle, reads and places the samples in the next, and queues the result in a
+two-entry queue from which substitution fills the lane register. Map writes
+and copies are registered on their way in, so the delayed read sees the maps
+as they were when the job was requested. Units off the CTU
 come from the above lines (loaded for 128 luma and 64 chroma samples at CTU
 start, written back at the end) and from the left CTU's column, which is taken
 from the final map at the end of each CTU. The above-left corner is saved
@@ -327,7 +374,7 @@ decision list              1rw 512x60    2      fakeram7_128x64         4
 rmd above line             1r1w 128x320  1      fakeregfile_128x64      5
 rmd original beats         1r1w 96x320   1      fakeregfile_128x64      5
 candidate store            1r1w 682x20   1      fakeregfile_128x64      6
-rdo original cache bank    1r1w 768x40   8      fakeregfile_128x64      6
+rdo original cache bank    1r1w 384x40   16     fakeregfile_128x64      3
 rdo transposer bank        1r1w 128x16   64     flops
 rdo scratch samples        1r1w 96x160   16     fakeregfile_128x64      3
 rdo scratch levels         1r1w 96x256   16     fakeregfile_128x64      4

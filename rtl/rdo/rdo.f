@@ -2,6 +2,7 @@ rtl/rdo/tpz_rdo_pkg.sv
 rtl/rdo/tpz_rdo_transpose.sv
 rtl/rdo/tpz_rdo_fwd.sv
 rtl/rdo/tpz_rdo_inv.sv
+rtl/rdo/tpz_rdo_short.sv
 rtl/rdo/tpz_rdo_quant.sv
 rtl/rdo/tpz_rdo_dequant.sv
 rtl/rdo/tpz_rdo_rate.sv

@@ -1,8 +1,8 @@
-// One pass of the forward transform on a beat of four 4-point lines (DCT or DST),
-// two 8-point lines, one 16-point line or half of a 32-point line. The 8- and
-// 16-point lines use two butterfly levels and constant products. For a 32-point
-// line we hold the first beat, fold the pair into even and odd halves for the
-// 16-point unit and the odd products, and hand out the even coefficients first.
+// One pass of the forward transform on a beat of two 8-point lines, one 16-point
+// line or half of a 32-point line. The 8- and 16-point lines use two butterfly
+// levels and constant products. For a 32-point line we hold the first beat, fold
+// the pair into even and odd halves for the 16-point unit and the odd products,
+// and hand out the even coefficients first.
 module tpz_rdo_fwd
   import tpz_pkg::*;
   import tpz_rdo_pkg::*;
@@ -66,7 +66,6 @@ module tpz_rdo_fwd
 
   // First butterfly, 16-point lines only
   stage_t [BeatElems-1:0] level1_q;
-  line_t  [BeatElems-1:0] line_d_q;
   line_t  [BeatElems-1:0] odd_line_d_q;
 
   always_ff @(posedge clk) begin
@@ -79,35 +78,29 @@ module tpz_rdo_fwd
         level1_q[8+k] <= stage_t'(folded[8+k]);
       end
     end
-    line_d_q <= folded;
     odd_line_d_q <= odd_folded;
   end
 
   // Second butterfly on each 8-point half; the 16-point odd half passes
-  stage_t [BeatElems-1:0] level2_q;
-  line_t  [BeatElems-1:0] line_dd_q;
-  line_t  [BeatElems-1:0] odd_line_dd_q;
+  stage_t [BeatElems-1:0] level2;
 
-  always_ff @(posedge clk) begin
+  always_comb begin
     for (int k = 0; k < 4; k++) begin
-      level2_q[k]   <= level1_q[k] + level1_q[7-k];
-      level2_q[4+k] <= level1_q[k] - level1_q[7-k];
+      level2[k]   = level1_q[k] + level1_q[7-k];
+      level2[4+k] = level1_q[k] - level1_q[7-k];
       if (tag_q[0].log2_size >= 3'd4) begin
-        level2_q[8+k]  <= level1_q[8+k];
-        level2_q[12+k] <= level1_q[12+k];
+        level2[8+k]  = level1_q[8+k];
+        level2[12+k] = level1_q[12+k];
       end else begin
-        level2_q[8+k]  <= level1_q[8+k] + level1_q[15-k];
-        level2_q[12+k] <= level1_q[8+k] - level1_q[15-k];
+        level2[8+k]  = level1_q[8+k] + level1_q[15-k];
+        level2[12+k] = level1_q[8+k] - level1_q[15-k];
       end
     end
-    line_dd_q <= line_d_q;
-    odd_line_dd_q <= odd_line_d_q;
   end
 
-  // Constant products, summed in the same cycle
+  // Constant products in the same cycle
   prod_t [1:0][7:0][3:0] prod8;
   prod_t [7:0][7:0] prod16;
-  prod_t [3:0][3:0][3:0] prod4;
   prod_t [15:0][15:0] prod32;
   for (genvar half = 0; half < 2; half++) begin : g_prod8
     for (genvar k = 0; k < 4; k++) begin : g_out
@@ -115,8 +108,8 @@ module tpz_rdo_fwd
         localparam int EvenCoef = dct_coef(2, k, j);
         localparam int OddCoef = dct_coef(3, 2 * k + 1, j);
         always_comb begin
-          prod8[half][2*k][j]   = prod_t'(level2_q[8*half+j]) * prod_t'(EvenCoef);
-          prod8[half][2*k+1][j] = prod_t'(level2_q[8*half+4+j]) * prod_t'(OddCoef);
+          prod8[half][2*k][j]   = prod_t'(level2[8*half+j]) * prod_t'(EvenCoef);
+          prod8[half][2*k+1][j] = prod_t'(level2[8*half+4+j]) * prod_t'(OddCoef);
         end
       end
     end
@@ -126,20 +119,7 @@ module tpz_rdo_fwd
     for (genvar j = 0; j < 8; j++) begin : g_term
       localparam int OddCoef = dct_coef(4, 2 * k + 1, j);
       always_comb begin
-        prod16[k][j] = prod_t'(level2_q[8+j]) * prod_t'(OddCoef);
-      end
-    end
-  end
-
-  for (genvar line = 0; line < 4; line++) begin : g_prod4
-    for (genvar u = 0; u < 4; u++) begin : g_out
-      for (genvar k = 0; k < 4; k++) begin : g_term
-        localparam int DctCoef = dct_coef(2, u, k);
-        localparam int DstCoef = dst_coef(u, k);
-        always_comb begin
-          prod4[line][u][k] = prod_t'(line_dd_q[4*line+k])
-              * prod_t'(tag_q[1].dst ? DstCoef : DctCoef);
-        end
+        prod16[k][j] = prod_t'(level2[8+j]) * prod_t'(OddCoef);
       end
     end
   end
@@ -148,15 +128,14 @@ module tpz_rdo_fwd
     for (genvar k = 0; k < 16; k++) begin : g_term
       localparam int OddCoef = dct_coef(5, 2 * m + 1, k);
       always_comb begin
-        prod32[m][k] = prod_t'(odd_line_dd_q[k]) * prod_t'(OddCoef);
+        prod32[m][k] = prod_t'(odd_line_d_q[k]) * prod_t'(OddCoef);
       end
     end
   end
 
-  // Partial sums
+  // Partial sums of four products
   sum_t [ 1:0][7:0] sum8_q;
   sum_t [ 7:0][1:0] sum16_q;
-  sum_t [ 3:0][3:0] sum4_q;
   sum_t [15:0][3:0] sum32_q;
 
   always_ff @(posedge clk) begin
@@ -172,12 +151,6 @@ module tpz_rdo_fwd
             + sum_t'(prod16[k][4*part+2]) + sum_t'(prod16[k][4*part+3]);
       end
     end
-    for (int line = 0; line < 4; line++) begin
-      for (int u = 0; u < 4; u++) begin
-        sum4_q[line][u] <= sum_t'(prod4[line][u][0]) + sum_t'(prod4[line][u][1])
-            + sum_t'(prod4[line][u][2]) + sum_t'(prod4[line][u][3]);
-      end
-    end
     for (int m = 0; m < 16; m++) begin
       for (int part = 0; part < 4; part++) begin
         sum32_q[m][part] <= sum_t'(prod32[m][4*part]) + sum_t'(prod32[m][4*part+1])
@@ -186,19 +159,14 @@ module tpz_rdo_fwd
     end
   end
 
-  // Rounding shift and output order, the shift taken from the tag a stage early
+  // Totals, rounding and shift
   logic [3:0] shift;
-  logic [3:0] shift_q;
-  sum_t rounding_q;
+  sum_t rounding;
 
   always_comb begin
     if (ColumnPass) shift = 4'(tag_q[1].log2_size) + 4'd6;
     else shift = 4'(tag_q[1].log2_size) - 4'd1 + (tag_q[1].bit_depth_10 ? 4'd2 : 4'd0);
-  end
-
-  always_ff @(posedge clk) begin
-    shift_q <= shift;
-    rounding_q <= sum_t'(1) <<< (shift - 4'd1);
+    rounding = sum_t'(1) <<< (shift - 4'd1);
   end
 
   coef_t [BeatElems-1:0] out_q;
@@ -207,24 +175,20 @@ module tpz_rdo_fwd
 
   always_ff @(posedge clk) begin
     for (int m = 0; m < 8; m++) begin
-      case (tag_q[2].log2_size)
-        3'd2: begin
-          out_q[m]   <= coef_t'((sum4_q[m/4][m%4] + rounding_q) >>> shift_q);
-          out_q[8+m] <= coef_t'((sum4_q[2+m/4][m%4] + rounding_q) >>> shift_q);
-        end
+      case (tag_q[1].log2_size)
         3'd3: begin
-          out_q[m]   <= coef_t'((sum8_q[0][m] + rounding_q) >>> shift_q);
-          out_q[8+m] <= coef_t'((sum8_q[1][m] + rounding_q) >>> shift_q);
+          out_q[m]   <= coef_t'((sum8_q[0][m] + rounding) >>> shift);
+          out_q[8+m] <= coef_t'((sum8_q[1][m] + rounding) >>> shift);
         end
         default: begin
-          out_q[2*m]   <= coef_t'((sum8_q[0][m] + rounding_q) >>> shift_q);
-          out_q[2*m+1] <= coef_t'((sum16_q[m][0] + sum16_q[m][1] + rounding_q) >>> shift_q);
+          out_q[2*m]   <= coef_t'((sum8_q[0][m] + rounding) >>> shift);
+          out_q[2*m+1] <= coef_t'((sum16_q[m][0] + sum16_q[m][1] + rounding) >>> shift);
         end
       endcase
     end
     for (int m = 0; m < 16; m++) begin
       odd_out_q[m] <= coef_t'((sum32_q[m][0] + sum32_q[m][1] + sum32_q[m][2] + sum32_q[m][3]
-                               + rounding_q) >>> shift_q);
+                               + rounding) >>> shift);
     end
     odd_hold_q <= odd_out_q;
   end

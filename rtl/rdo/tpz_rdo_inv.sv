@@ -1,6 +1,6 @@
-// One pass of the inverse transform on a beat of four 4-point lines (DCT or DST),
-// two 8-point lines, one 16-point line or half of a 32-point line. Sums stay at
-// full precision until the last stage shifts and clips them to 16 bits.
+// One pass of the inverse transform on a beat of two 8-point lines, one 16-point
+// line or half of a 32-point line. Sums stay at full precision until the last
+// stage shifts and clips them to 16 bits.
 // A 32-point line comes as its even coefficients and then its odd ones. We run
 // the even beat through the 16-point unit and hold the result until the odd
 // products are in, then hand out the two halves of the line.
@@ -48,21 +48,20 @@ module tpz_rdo_inv
     end
   end
 
-  // Constant products
-  prod_t [1:0][3:0][3:0] prod_even_q;
-  prod_t [1:0][3:0][3:0] prod_odd_q;
-  prod_t [7:0][7:0] prod16_q;
-  prod_t [3:0][3:0][3:0] prod4_q;
-  prod_t [15:0][15:0] prod32_q;
+  // Constant products, summed in groups of four in the same cycle
+  prod_t [1:0][3:0][3:0] prod_even;
+  prod_t [1:0][3:0][3:0] prod_odd;
+  prod_t [7:0][7:0] prod16;
+  prod_t [15:0][15:0] prod32;
 
   for (genvar half = 0; half < 2; half++) begin : g_prod8
     for (genvar k = 0; k < 4; k++) begin : g_out
       for (genvar j = 0; j < 4; j++) begin : g_term
         localparam int EvenCoef = dct_coef(2, j, k);
         localparam int OddCoef = dct_coef(3, 2 * j + 1, k);
-        always_ff @(posedge clk) begin
-          prod_even_q[half][k][j] <= prod_t'(line[half][2*j]) * prod_t'(EvenCoef);
-          prod_odd_q[half][k][j]  <= prod_t'(line[half][2*j+1]) * prod_t'(OddCoef);
+        always_comb begin
+          prod_even[half][k][j] = prod_t'(line[half][2*j]) * prod_t'(EvenCoef);
+          prod_odd[half][k][j]  = prod_t'(line[half][2*j+1]) * prod_t'(OddCoef);
         end
       end
     end
@@ -71,21 +70,8 @@ module tpz_rdo_inv
   for (genvar k = 0; k < 8; k++) begin : g_prod16
     for (genvar j = 0; j < 8; j++) begin : g_term
       localparam int OddCoef = dct_coef(4, 2 * j + 1, k);
-      always_ff @(posedge clk) begin
-        prod16_q[k][j] <= prod_t'(data_in[2*j+1]) * prod_t'(OddCoef);
-      end
-    end
-  end
-
-  for (genvar line4 = 0; line4 < 4; line4++) begin : g_prod4
-    for (genvar k = 0; k < 4; k++) begin : g_out
-      for (genvar u = 0; u < 4; u++) begin : g_term
-        localparam int DctCoef = dct_coef(2, u, k);
-        localparam int DstCoef = dst_coef(u, k);
-        always_ff @(posedge clk) begin
-          prod4_q[line4][k][u] <= prod_t'(data_in[4*line4+u])
-              * prod_t'(beat_in.dst ? DstCoef : DctCoef);
-        end
+      always_comb begin
+        prod16[k][j] = prod_t'(data_in[2*j+1]) * prod_t'(OddCoef);
       end
     end
   end
@@ -93,8 +79,8 @@ module tpz_rdo_inv
   for (genvar k = 0; k < 16; k++) begin : g_prod32
     for (genvar m = 0; m < 16; m++) begin : g_term
       localparam int OddCoef = dct_coef(5, 2 * m + 1, k);
-      always_ff @(posedge clk) begin
-        prod32_q[k][m] <= prod_t'(data_in[m]) * prod_t'(OddCoef);
+      always_comb begin
+        prod32[k][m] = prod_t'(data_in[m]) * prod_t'(OddCoef);
       end
     end
   end
@@ -103,34 +89,27 @@ module tpz_rdo_inv
   sum_t [ 1:0][3:0] even_q;
   sum_t [ 1:0][3:0] odd_q;
   sum_t [ 7:0][1:0] odd16_part_q;
-  sum_t [ 3:0][3:0] sum4_q;
   sum_t [15:0][3:0] odd32_part_q;
 
   always_ff @(posedge clk) begin
     for (int half = 0; half < 2; half++) begin
       for (int k = 0; k < 4; k++) begin
-        even_q[half][k] <= sum_t'(prod_even_q[half][k][0]) + sum_t'(prod_even_q[half][k][1])
-            + sum_t'(prod_even_q[half][k][2]) + sum_t'(prod_even_q[half][k][3]);
-        odd_q[half][k] <= sum_t'(prod_odd_q[half][k][0]) + sum_t'(prod_odd_q[half][k][1])
-            + sum_t'(prod_odd_q[half][k][2]) + sum_t'(prod_odd_q[half][k][3]);
+        even_q[half][k] <= sum_t'(prod_even[half][k][0]) + sum_t'(prod_even[half][k][1])
+            + sum_t'(prod_even[half][k][2]) + sum_t'(prod_even[half][k][3]);
+        odd_q[half][k] <= sum_t'(prod_odd[half][k][0]) + sum_t'(prod_odd[half][k][1])
+            + sum_t'(prod_odd[half][k][2]) + sum_t'(prod_odd[half][k][3]);
       end
     end
     for (int k = 0; k < 8; k++) begin
       for (int part = 0; part < 2; part++) begin
-        odd16_part_q[k][part] <= sum_t'(prod16_q[k][4*part]) + sum_t'(prod16_q[k][4*part+1])
-            + sum_t'(prod16_q[k][4*part+2]) + sum_t'(prod16_q[k][4*part+3]);
-      end
-    end
-    for (int line4 = 0; line4 < 4; line4++) begin
-      for (int k = 0; k < 4; k++) begin
-        sum4_q[line4][k] <= sum_t'(prod4_q[line4][k][0]) + sum_t'(prod4_q[line4][k][1])
-            + sum_t'(prod4_q[line4][k][2]) + sum_t'(prod4_q[line4][k][3]);
+        odd16_part_q[k][part] <= sum_t'(prod16[k][4*part]) + sum_t'(prod16[k][4*part+1])
+            + sum_t'(prod16[k][4*part+2]) + sum_t'(prod16[k][4*part+3]);
       end
     end
     for (int k = 0; k < 16; k++) begin
       for (int part = 0; part < 4; part++) begin
-        odd32_part_q[k][part] <= sum_t'(prod32_q[k][4*part]) + sum_t'(prod32_q[k][4*part+1])
-            + sum_t'(prod32_q[k][4*part+2]) + sum_t'(prod32_q[k][4*part+3]);
+        odd32_part_q[k][part] <= sum_t'(prod32[k][4*part]) + sum_t'(prod32[k][4*part+1])
+            + sum_t'(prod32[k][4*part+2]) + sum_t'(prod32[k][4*part+3]);
       end
     end
   end
@@ -142,13 +121,12 @@ module tpz_rdo_inv
 
   always_comb begin
     if (ColumnPass) shift = 4'd7;
-    else shift = tag_q[1].bit_depth_10 ? 4'd10 : 4'd12;
+    else shift = tag_q[0].bit_depth_10 ? 4'd10 : 4'd12;
     rounding = sum_t'(1) <<< (shift - 4'd1);
   end
 
   sum_t [1:0][7:0] half_q;
   sum_t [7:0] odd16_q;
-  sum_t [3:0][3:0] sum4_d_q;
   sum_t [15:0] odd32_q;
   logic [3:0] shift_q;
 
@@ -160,9 +138,6 @@ module tpz_rdo_inv
       end
     end
     for (int k = 0; k < 8; k++) odd16_q[k] <= odd16_part_q[k][0] + odd16_part_q[k][1];
-    for (int line4 = 0; line4 < 4; line4++) begin
-      for (int k = 0; k < 4; k++) sum4_d_q[line4][k] <= sum4_q[line4][k] + rounding;
-    end
     for (int k = 0; k < 16; k++) begin
       odd32_q[k] <= odd32_part_q[k][0] + odd32_part_q[k][1] + odd32_part_q[k][2]
           + odd32_part_q[k][3];
@@ -186,11 +161,7 @@ module tpz_rdo_inv
   always_comb begin
     line_value = '0;
     for (int k = 0; k < 8; k++) begin
-      case (tag_q[2].log2_size)
-        3'd2: begin
-          line_value[k]   = sum4_d_q[k/4][k%4];
-          line_value[8+k] = sum4_d_q[2+k/4][k%4];
-        end
+      case (tag_q[1].log2_size)
         3'd3: begin
           line_value[k]   = half_q[0][k];
           line_value[8+k] = half_q[1][k];
@@ -206,7 +177,7 @@ module tpz_rdo_inv
   always_ff @(posedge clk) begin
     even32_q <= line_value;
     for (int k = 0; k < BeatElems; k++) begin
-      if (tag_q[2].log2_size == 3'd5) begin
+      if (tag_q[1].log2_size == 3'd5) begin
         out_q[k]   <= clip16((even32_q[k] + odd32_q[k]) >>> shift_q);
         upper_q[k] <= clip16((even32_q[15-k] - odd32_q[15-k]) >>> shift_q);
       end else begin

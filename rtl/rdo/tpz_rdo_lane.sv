@@ -28,9 +28,10 @@ module tpz_rdo_lane
 
   // Accept spacing. A job of n beats taken at s lets the next one start at
   // s + n, and a job of n' beats only once s' + 2n' + E' >= s + 3n + E, where E
-  // is the extra latency of a 32x32 block. Beats of the two then stay apart in
-  // every stage, including the second transposer where a small block would
-  // otherwise catch up with a large one.
+  // is the extra latency of a 32x32 block or the (negative) gain of the 4x4 short
+  // path. Beats of the two then stay apart in every stage, including the second
+  // transposer where a small block would otherwise catch up with a large one.
+  // The spans carry an offset of LaneShortGain - 2 so that they stay unsigned.
   logic [BeatIdxW-1:0] spacing;
   logic [TailW-1:0] tail;
   logic [TailW-1:0] job_span;
@@ -43,7 +44,11 @@ module tpz_rdo_lane
 
   always_comb begin
     job_beats = block_beats(job.job.log2_size);
-    job_span  = {job_beats, 1'b0} + ((job.job.log2_size == 3'd5) ? TailW'(LaneWideExtra) : '0);
+    case (job.job.log2_size)
+      3'd2: job_span = '0;
+      3'd5: job_span = {job_beats, 1'b0} + TailW'(LaneWideExtra + LaneShortGain - 2);
+      default: job_span = {job_beats, 1'b0} + TailW'(LaneShortGain - 2);
+    endcase
     job_tail  = TailW'(job_beats) + job_span - TailW'(1);
   end
 
@@ -176,10 +181,12 @@ module tpz_rdo_lane
   logic [5:0] qp_prime_d_q;
   logic [2:0] rem;
   logic [4:0] qbits_base;
+  logic [3:0] bdshift;
 
   always_comb begin
     rem = qp_rem(qp_prime_d_q, per_q);
     qbits_base = par_stage_q[3].bit_depth_10 ? 5'd19 : 5'd21;
+    bdshift = 4'(par_stage_q[3].log2_size) + (par_stage_q[3].bit_depth_10 ? 4'd5 : 4'd3);
   end
 
   always_ff @(posedge clk) begin
@@ -191,8 +198,8 @@ module tpz_rdo_lane
       };
       dequant_par[par_stage_q[3].ctx] <= '{
           scale: {dequant_scale(rem), 4'b0},
-          per: per_q,
-          bdshift: 4'(par_stage_q[3].log2_size) + (par_stage_q[3].bit_depth_10 ? 4'd5 : 4'd3)
+          left: per_q >= bdshift,
+          amount: (per_q >= bdshift) ? per_q - bdshift : bdshift - per_q
       };
     end
   end
@@ -252,7 +259,15 @@ module tpz_rdo_lane
     end
   end
 
-  // Forward transform
+  // Forward transform, 4x4 blocks on the short path
+  beat_t long_pred_beat;
+  beat_t short_pred_beat;
+  beat_t short_col_beat;
+  coef_t [BeatElems-1:0] short_col_coef;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The prediction queue is read for the inverse side only
+  logic short_fwd_next;
+  /* verilator lint_on UNUSEDSIGNAL */
   beat_t row_beat;
   coef_t [BeatElems-1:0] row_coef;
   beat_t turn_beat;
@@ -260,12 +275,31 @@ module tpz_rdo_lane
   beat_t col_beat;
   coef_t [BeatElems-1:0] col_coef;
 
+  always_comb begin
+    long_pred_beat = pred_beat;
+    short_pred_beat = pred_beat;
+    long_pred_beat.valid = pred_beat.valid && pred_beat.log2_size != 3'd2;
+    short_pred_beat.valid = pred_beat.valid && pred_beat.log2_size == 3'd2;
+  end
+
+  tpz_rdo_short #(
+      .Inverse(1'b0)
+  ) u_short_fwd (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .beat_in   (short_pred_beat),
+      .data_in   (residual),
+      .beat_out  (short_col_beat),
+      .next_valid(short_fwd_next),
+      .data_out  (short_col_coef)
+  );
+
   tpz_rdo_fwd #(
       .ColumnPass(1'b0)
   ) u_fwd_row (
       .clk     (clk),
       .rst_n   (rst_n),
-      .beat_in (pred_beat),
+      .beat_in (long_pred_beat),
       .data_in (residual),
       .beat_out(row_beat),
       .data_out(row_coef)
@@ -293,16 +327,21 @@ module tpz_rdo_lane
       .data_out(col_coef)
   );
 
-  // Quantization and rate
+  // Quantization and rate. The spacing rule keeps the two paths from meeting.
+  beat_t coef_beat;
+  coef_t [BeatElems-1:0] coef;
   beat_t level_beat;
   coef_t [BeatElems-1:0] levels;
+
+  assign coef_beat = short_col_beat.valid ? short_col_beat : col_beat;
+  assign coef = short_col_beat.valid ? short_col_coef : col_coef;
 
   tpz_rdo_quant u_quant (
       .clk      (clk),
       .rst_n    (rst_n),
-      .beat_in  (col_beat),
-      .par_in   (quant_par[col_beat.ctx]),
-      .coef_in  (col_coef),
+      .beat_in  (coef_beat),
+      .par_in   (quant_par[coef_beat.ctx]),
+      .coef_in  (coef),
       .beat_out (level_beat),
       .level_out(levels)
   );
@@ -332,8 +371,16 @@ module tpz_rdo_lane
     end
   end
 
-  // Dequantization and inverse transform
+  // Dequantization and inverse transform, 4x4 blocks on the short path
   beat_t deq_beat;
+  beat_t long_deq_beat;
+  beat_t short_deq_beat;
+  beat_t short_row_beat;
+  logic short_row_next;
+  coef_t [BeatElems-1:0] short_row;
+  beat_t long_row_beat;
+  logic long_row_next;
+  coef_t [BeatElems-1:0] long_row;
   coef_t [BeatElems-1:0] deq_coef;
   beat_t inv_col_beat;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -346,6 +393,13 @@ module tpz_rdo_lane
   beat_t inv_row_beat;
   logic inv_row_next;
   coef_t [BeatElems-1:0] inv_row;
+
+  always_comb begin
+    long_deq_beat = deq_beat;
+    short_deq_beat = deq_beat;
+    long_deq_beat.valid = deq_beat.valid && deq_beat.log2_size != 3'd2;
+    short_deq_beat.valid = deq_beat.valid && deq_beat.log2_size == 3'd2;
+  end
 
   tpz_rdo_dequant u_dequant (
       .clk     (clk),
@@ -362,7 +416,7 @@ module tpz_rdo_lane
   ) u_inv_col (
       .clk       (clk),
       .rst_n     (rst_n),
-      .beat_in   (deq_beat),
+      .beat_in   (long_deq_beat),
       .data_in   (deq_coef),
       .beat_out  (inv_col_beat),
       .next_valid(inv_col_next),
@@ -387,10 +441,26 @@ module tpz_rdo_lane
       .rst_n     (rst_n),
       .beat_in   (inv_turn_beat),
       .data_in   (inv_turn),
-      .beat_out  (inv_row_beat),
-      .next_valid(inv_row_next),
-      .data_out  (inv_row)
+      .beat_out  (long_row_beat),
+      .next_valid(long_row_next),
+      .data_out  (long_row)
   );
+
+  tpz_rdo_short #(
+      .Inverse(1'b1)
+  ) u_short_inv (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .beat_in   (short_deq_beat),
+      .data_in   (deq_coef),
+      .beat_out  (short_row_beat),
+      .next_valid(short_row_next),
+      .data_out  (short_row)
+  );
+
+  assign inv_row_beat = short_row_beat.valid ? short_row_beat : long_row_beat;
+  assign inv_row_next = short_row_next || long_row_next;
+  assign inv_row = short_row_beat.valid ? short_row : long_row;
 
   // Prediction and original of each beat, in beat order
   sample_t [1:0][BeatElems-1:0] pred_orig_late;
@@ -457,16 +527,19 @@ module tpz_rdo_lane
       .fs_wr      (fs_wr)
   );
 
-  // Results, kept by context and handed out in context order. The next result is
-  // read while the current one is taken, so the port can move one a cycle, and a
-  // result that finds the queue empty goes straight to the port.
+  // Results, kept by context and handed out in context order. A result that finds
+  // the port free goes out in the cycle it is finished and is held in direct_q if
+  // the port stalls. Otherwise it waits in the queue, whose next entry is read
+  // while the current one is taken, so the port can move one a cycle.
   result_t finished;
   result_t queued;
   result_t direct_q;
   logic direct_sel;
+  logic held;
   logic [CtxDepth-1:0] finished_valid;
   ctx_t fetch_ctx;
   logic fetch;
+  logic pass;
   logic direct;
 
   assign finished = '{
@@ -483,7 +556,7 @@ module tpz_rdo_lane
       .Width($bits(result_t))
   ) u_results (
       .clk    (clk),
-      .wr_en  (recon_done && !direct),
+      .wr_en  (recon_done && !pass && !direct),
       .wr_addr(recon_ctx),
       .wr_data(finished),
       .rd_en  (fetch),
@@ -491,33 +564,34 @@ module tpz_rdo_lane
       .rd_data(queued)
   );
 
+  assign pass = recon_done && recon_ctx == fetch_ctx && !finished_valid[fetch_ctx] && !held;
   assign pop = result.valid && result.ready;
-  assign fetch = finished_valid[fetch_ctx] && (!result.valid || pop);
-  assign direct = recon_done && recon_ctx == fetch_ctx && !finished_valid[fetch_ctx]
-      && (!result.valid || pop);
-  assign result.result = direct_sel ? direct_q : queued;
+  assign fetch = finished_valid[fetch_ctx] && (!held || pop);
+  assign direct = recon_done && recon_ctx == fetch_ctx && !finished_valid[fetch_ctx] && held && pop;
+  assign result.valid = held || pass;
+  assign result.result = pass ? finished : direct_sel ? direct_q : queued;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       finished_valid <= '0;
-      result.valid <= 1'b0;
+      held <= 1'b0;
       fetch_ctx <= '0;
       direct_sel <= 1'b0;
     end else begin
-      if (recon_done && !direct) finished_valid[recon_ctx] <= 1'b1;
+      if (recon_done && !pass && !direct) finished_valid[recon_ctx] <= 1'b1;
       if (fetch) begin
         finished_valid[fetch_ctx] <= 1'b0;
         direct_sel <= 1'b0;
-      end else if (direct) begin
+      end else if (direct || pass) begin
         direct_sel <= 1'b1;
       end
-      if (fetch || direct) fetch_ctx <= fetch_ctx + ctx_t'(1);
-      result.valid <= fetch || direct || (result.valid && !pop);
+      if (fetch || direct || pass) fetch_ctx <= fetch_ctx + ctx_t'(1);
+      held <= fetch || direct || (pass && !pop) || (held && !pop);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (direct) direct_q <= finished;
+    if (direct || pass) direct_q <= finished;
   end
 
 endmodule

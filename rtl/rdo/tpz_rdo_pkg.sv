@@ -13,23 +13,29 @@ package tpz_rdo_pkg;
   localparam int CtxW = 5;
 
   // Stage latencies in cycles, a 32-point pass taking one cycle more
-  localparam int FwdLatency = 4;
-  localparam int InvLatency = 4;
-  localparam int TransposeExtra = 1;
-  localparam int QuantLatency = 3;
-  localparam int DequantLatency = 2;
-  localparam int ReconLatency = 3;
-  localparam int ResultLatency = 1;
+  localparam int FwdLatency = 3;
+  localparam int InvLatency = 3;
+  localparam int TransposeExtra = 0;
+  localparam int QuantLatency = 2;
+  localparam int DequantLatency = 1;
+  localparam int ReconLatency = 1;
+  localparam int ResultLatency = 0;
   localparam int WidePassExtra = 1;
+  localparam int ShortFwdLatency = 2;
+  localparam int ShortInvLatency = 2;
 
   // First prediction beat to result valid with the result port ready. A block of
   // n beats passes the prediction and both transposers in n cycles each.
   localparam int LaneFixed = 2 * FwdLatency + 2 * TransposeExtra + QuantLatency
       + DequantLatency + 2 * InvLatency + ReconLatency + ResultLatency;
   localparam int LaneWideExtra = 4 * WidePassExtra;
+
+  // A 4x4 block skips the long passes and its one beat through each transposer
+  localparam int LaneShortGain = 2 * FwdLatency + 2 * InvLatency + 2 - ShortFwdLatency
+      - ShortInvLatency;
   /* verilator lint_off UNUSEDPARAM */
   // Read by the checker and by schedules outside the lanes
-  localparam int LaneLatency4x4 = LaneFixed + 3;
+  localparam int LaneLatency4x4 = LaneFixed + 3 - LaneShortGain;
   localparam int LaneLatency8x8 = LaneFixed + 12;
   localparam int LaneLatency16x16 = LaneFixed + 48;
   localparam int LaneLatency32x32 = LaneFixed + 192 + LaneWideExtra;
@@ -79,11 +85,11 @@ package tpz_rdo_pkg;
     logic [4:0]  qbits;
   } quant_par_t;
 
-  // Dequantizer settings of one job
+  // Dequantizer settings of one job, the shifts by Qp'/6 and bdShift merged
   typedef struct packed {
     logic [10:0] scale;
-    logic [3:0]  per;
-    logic [3:0]  bdshift;
+    logic left;
+    logic [3:0] amount;
   } dequant_par_t;
 
   // Scratch placement of one job

@@ -1,6 +1,6 @@
 // Flat quantizer for one beat of coefficients.
-// The 16x15-bit product is taken as two 8x15-bit halves, then the offset is
-// added, and the last stage shifts by qbits and clips the level to 16 bits.
+// The 16x15-bit product is taken as two 8x15-bit halves with the offset in the
+// low one, and the second stage adds them, shifts by qbits and clips to 16 bits.
 module tpz_rdo_quant
   import tpz_pkg::*;
   import tpz_rdo_pkg::*;
@@ -19,12 +19,11 @@ module tpz_rdo_quant
   localparam int unsigned ProdW = 33;
 
   beat_t beat_q[QuantLatency];
-  quant_par_t par_q[QuantLatency-1];
-  logic [BeatElems-1:0] sign_q[QuantLatency-1];
+  logic [4:0] qbits_q;
+  logic [BeatElems-1:0] sign_q;
 
-  logic [BeatElems-1:0][PartW-1:0] part_low_q;
+  logic [BeatElems-1:0][ProdW-1:0] part_low_q;
   logic [BeatElems-1:0][PartW-1:0] part_high_q;
-  logic [BeatElems-1:0][ProdW-1:0] sum_q;
   coef_t [BeatElems-1:0] level_q;
 
   // Tag pipeline
@@ -37,42 +36,29 @@ module tpz_rdo_quant
     end
   end
 
-  always_ff @(posedge clk) begin
-    par_q[0] <= par_in;
-    for (int e = 0; e < BeatElems; e++) sign_q[0][e] <= coef_in[e][CoefW-1];
-    for (int stage = 1; stage < QuantLatency - 1; stage++) begin
-      par_q[stage]  <= par_q[stage-1];
-      sign_q[stage] <= sign_q[stage-1];
-    end
-  end
+  // Magnitude and partial products, the offset entering the low product as one
+  // more row of its tree
+  logic [ProdW-1:0] offset;
 
-  // Magnitude and partial products
+  assign offset = ProdW'(171) << (par_in.qbits - 5'd9);
+
   always_ff @(posedge clk) begin
+    qbits_q <= par_in.qbits;
     for (int e = 0; e < BeatElems; e++) begin
       logic [MagW-1:0] magnitude;
       magnitude = coef_in[e][CoefW-1] ? MagW'(-coef_in[e]) : MagW'(coef_in[e]);
-      part_low_q[e]  <= PartW'(magnitude[7:0]) * PartW'(par_in.scale);
+      sign_q[e] <= coef_in[e][CoefW-1];
+      part_low_q[e] <= ProdW'(magnitude[7:0]) * ProdW'(par_in.scale) + offset;
       part_high_q[e] <= PartW'(magnitude[15:8]) * PartW'(par_in.scale);
     end
   end
 
-  // Product plus offset
-  logic [ProdW-1:0] offset;
-
-  assign offset = ProdW'(171) << (par_q[0].qbits - 5'd9);
-
-  always_ff @(posedge clk) begin
-    for (int e = 0; e < BeatElems; e++) begin
-      sum_q[e] <= ProdW'(part_low_q[e]) + (ProdW'(part_high_q[e]) << 8) + offset;
-    end
-  end
-
-  // Shift by qbits, sign and clip
+  // Sum, shift by qbits, sign and clip
   always_ff @(posedge clk) begin
     for (int e = 0; e < BeatElems; e++) begin
       logic [ProdW-1:0] shifted;
-      shifted = sum_q[e] >> par_q[1].qbits;
-      if (sign_q[1][e]) begin
+      shifted = (part_low_q[e] + (ProdW'(part_high_q[e]) << 8)) >> qbits_q;
+      if (sign_q[e]) begin
         level_q[e] <= (shifted > ProdW'(32768)) ? 16'sh8000 : coef_t'(-shifted);
       end else begin
         level_q[e] <= (shifted > ProdW'(32767)) ? 16'sh7fff : coef_t'(shifted);

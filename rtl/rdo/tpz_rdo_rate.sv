@@ -17,7 +17,7 @@ module tpz_rdo_rate
     output logic                  cbf
 );
 
-  localparam int unsigned Stages = 5;
+  localparam int unsigned Stages = 3;
   localparam int unsigned LevelCostW = 13;
   localparam int unsigned BeatCostW = 17;
   localparam int unsigned EscapeAt = 15;
@@ -33,8 +33,7 @@ module tpz_rdo_rate
   cost_t escape_cost_q;
 
   logic [BeatElems-1:0][LevelCostW-1:0] cost_q;
-  logic [3:0][BeatCostW-1:0] quad_q;
-  logic [2:0] nonzero_stage_q;
+  logic [1:0] nonzero_stage_q;
   logic [BeatCostW-1:0] beat_cost_q;
   logic [RateW-1:0] block_q;
   logic block_nonzero_q;
@@ -99,36 +98,29 @@ module tpz_rdo_rate
 
   // Sum over the beat
   always_ff @(posedge clk) begin
-    for (int quad = 0; quad < 4; quad++) begin
-      quad_q[quad] <= BeatCostW'(cost_q[4*quad]) + BeatCostW'(cost_q[4*quad+1])
-          + BeatCostW'(cost_q[4*quad+2]) + BeatCostW'(cost_q[4*quad+3]);
-    end
+    logic [BeatCostW-1:0] beat_sum;
+    beat_sum = '0;
+    for (int e = 0; e < BeatElems; e++) beat_sum = beat_sum + BeatCostW'(cost_q[e]);
+    beat_cost_q <= beat_sum;
     nonzero_stage_q[1] <= nonzero_stage_q[0];
-    beat_cost_q <= quad_q[0] + quad_q[1] + quad_q[2] + quad_q[3];
-    nonzero_stage_q[2] <= nonzero_stage_q[1];
   end
 
-  // Sum over the block
+  // Sum over the block, with the coded block flag cost at the last beat
   always_ff @(posedge clk) begin
-    if (beat_q[3].first) begin
-      block_q <= RateW'(beat_cost_q);
-      block_nonzero_q <= nonzero_stage_q[2];
-    end else begin
-      block_q <= block_q + RateW'(beat_cost_q);
-      block_nonzero_q <= block_nonzero_q | nonzero_stage_q[2];
-    end
-  end
-
-  // Coded block flag and report
-  always_ff @(posedge clk) begin
+    logic [RateW-1:0] total;
+    logic nonzero;
+    total = (beat_q[2].first ? '0 : block_q) + RateW'(beat_cost_q);
+    nonzero = (!beat_q[2].first && block_nonzero_q) || nonzero_stage_q[1];
+    block_q <= total;
+    block_nonzero_q <= nonzero;
     if (!rst_n) begin
       done <= 1'b0;
     end else begin
-      done <= beat_q[4].valid && beat_q[4].last;
+      done <= beat_q[2].valid && beat_q[2].last;
     end
-    done_ctx <= beat_q[4].ctx;
-    cbf <= block_nonzero_q;
-    rate <= block_nonzero_q ? block_q + RateW'(cbf_cost_q[4][1]) : RateW'(cbf_cost_q[4][0]);
+    done_ctx <= beat_q[2].ctx;
+    cbf <= nonzero;
+    rate <= nonzero ? total + RateW'(cbf_cost_q[2][1]) : RateW'(cbf_cost_q[2][0]);
   end
 
 endmodule

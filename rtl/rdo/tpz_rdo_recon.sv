@@ -1,6 +1,6 @@
 // Reconstruction of a beat, its squared error against the original and the edge
 // samples handed back to the tree. The SSE and the edges of a job are reported
-// once, three cycles after its last beat.
+// once, two cycles after its last residual beat.
 module tpz_rdo_recon
   import tpz_pkg::*;
   import tpz_rdo_pkg::*;
@@ -20,8 +20,8 @@ module tpz_rdo_recon
     output logic    [         31:0][SampleW-1:0] right
 );
 
-  localparam int unsigned Stages = 4;
-  localparam int unsigned EdgeStages = 3;
+  localparam int unsigned Stages = 2;
+  localparam int unsigned EdgeStages = 1;
   localparam int unsigned SquareW = 20;
   localparam int unsigned BeatSseW = 24;
 
@@ -30,9 +30,6 @@ module tpz_rdo_recon
   beat_t beat_q[Stages];
 
   sample_t [BeatElems-1:0] recon_q;
-  sample_t [BeatElems-1:0] orig_q;
-  logic [BeatElems-1:0][SquareW-1:0] square_q;
-  logic [BeatSseW-1:0] beat_sse_q;
   logic [SseW-1:0] block_sse_q;
 
   // Tag pipeline
@@ -45,12 +42,16 @@ module tpz_rdo_recon
     end
   end
 
-  // Reconstruction
+  // Reconstruction and its error against the original
+  diff_t [BeatElems-1:0] diff_q;
+
   always_ff @(posedge clk) begin
-    orig_q <= orig_in;
     for (int e = 0; e < BeatElems; e++) begin
-      recon_q[e] <=
-          clip_sample(20'(signed'({1'b0, pred_in[e]})) + 20'(res_in[e]), beat_in.bit_depth_10);
+      sample_t sample;
+      sample = clip_sample(20'(signed'({1'b0, pred_in[e]})) + 20'(res_in[e]),
+                           beat_in.bit_depth_10);
+      recon_q[e] <= sample;
+      diff_q[e] <= diff_t'({1'b0, orig_in[e]}) - diff_t'({1'b0, sample});
     end
   end
 
@@ -58,7 +59,7 @@ module tpz_rdo_recon
   assign recon_out = recon_q;
 
   // Edges of the block, gathered over its beats and then carried down a short
-  // pipeline, because 4x4 jobs end every cycle and report three cycles later
+  // pipeline stage, because 4x4 jobs end every cycle and report a cycle later
   logic [31:0][SampleW-1:0] right_acc;
   logic [31:0][SampleW-1:0] bottom_acc;
   logic [31:0][SampleW-1:0] right_next;
@@ -103,30 +104,18 @@ module tpz_rdo_recon
     end
   end
 
-  // Squared error
-  diff_t [BeatElems-1:0] diff;
-
-  always_comb begin
-    for (int e = 0; e < BeatElems; e++) begin
-      diff[e] = diff_t'({1'b0, orig_q[e]}) - diff_t'({1'b0, recon_q[e]});
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int e = 0; e < BeatElems; e++) square_q[e] <= SquareW'(diff[e] * diff[e]);
-  end
-
+  // Squares summed over the beat and the block. The products and the running
+  // sum are one carry-save tree with a single carry-propagate add.
   always_ff @(posedge clk) begin
     logic [BeatSseW-1:0] beat_sum;
+    logic [SquareW-1:0] square;
     beat_sum = '0;
-    for (int e = 0; e < BeatElems; e++) beat_sum = beat_sum + BeatSseW'(square_q[e]);
-    beat_sse_q <= beat_sum;
-  end
-
-  // Sum over the block
-  always_ff @(posedge clk) begin
-    if (beat_q[2].first) block_sse_q <= SseW'(beat_sse_q);
-    else block_sse_q <= block_sse_q + SseW'(beat_sse_q);
+    for (int e = 0; e < BeatElems; e++) begin
+      square = SquareW'(diff_q[e] * diff_q[e]);
+      beat_sum = beat_sum + BeatSseW'(square);
+    end
+    if (beat_q[0].first) block_sse_q <= SseW'(beat_sum);
+    else block_sse_q <= block_sse_q + SseW'(beat_sum);
   end
 
   // Report

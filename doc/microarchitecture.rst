@@ -116,16 +116,18 @@ parent and gets the rest of its list once the previous PU is written. The MPMs
 of a PU are looked up only when its costs are sorted, so they always see the
 final rough modes of its neighbours.
 
-The cycles from taking a CTU to handing it over, with ``RMD_CAP`` of 10 at
-every depth searched, on 128x128 pictures:
+The cycles from taking a CTU to handing it over, as ``make test-rmd``
+reports them on its pictures with every list at its cap of 10:
 
-======================  ===============  ==================
-Depths searched         Noise            Gradient
-======================  ===============  ==================
-2 and 3                 2,872            2,711
-3 and 4                 3,891            3,797
-0 to 4                  8,063            7,810
-======================  ===============  ==================
+======================  ==================  ===========================
+Depths searched         Test                Cycles per CTU
+======================  ==================  ===========================
+0 and 1                 ``depth_0_1_bd8``   2,634
+1 and 2                 ``depth_1_2_*``     2,618 to 2,624
+2 and 3                 ``depth_2_3_*``     2,805 to 2,863
+3 and 4                 ``depth_3_4_bd10``  3,797 to 3,834
+0 to 4                  ``depth_0_4_*``     7,807 to 7,983
+======================  ==================  ===========================
 
 Depths 2 and 3 stay within about 300 cycles of their 2,560 cycles of
 prediction. Depths 3 and 4 also predict for 2,560 cycles but take about 1,300
@@ -229,7 +231,8 @@ Block              Beats  From first beat      From job accept
 32x32              64     212                  216
 =================  =====  ===================  ===================
 
-The table gives cycles to the result with the result port ready. The 8x8 and
+The table gives cycles to the result with the result port ready, as ``make
+test-rdo`` measures them (its latency tests print both counts). The 8x8 and
 16x16 figures meet the 28 and 64 cycles that the schedule needs for dependency
 chains when counted from the first prediction beat, and 32x32 is 2 cycles
 over 210. Chain jobs are not yet read out ahead of background blocks, and

@@ -194,8 +194,8 @@ Mutants
 ``dv/scripts/mutants.py draw`` with ``shuf`` over the lines of the seven
 units, four or five a unit and half of them in control logic. Each row gives
 the old text, the new text and the test that must catch it: the unit's own
-testbench for tpz_fetch and tpz_rdo, and a short subset of the top-level list
-(``test-top-quick``) for the others. These are deliberate test faults. Each
+testbench for tpz_fetch, tpz_rmd and tpz_rdo, and a short subset of the
+top-level list (``test-top-quick``) for the others. These are deliberate test faults. Each
 is applied to a copy of the tree under ``build/mutants``, never to the
 product, and the copy is built and tested. A mutant is killed when its test
 fails, a checker assertion fires or the testbench's cycle watchdog ends the
@@ -205,15 +205,39 @@ eqy proves the mutated module equivalent to the original, and
 ``dv/mutants/waivers.tsv`` may waive at most two survivors, each with its
 reason.
 
-``make mutants`` runs the rows of tpz_ctl, tpz_fetch, tpz_rdo, tpz_tree and
-tpz_out. The rows of tpz_pre and tpz_rmd join when those units have
-testbenches of their own, because no current test observes their results
-beyond the DC candidate.
+``make mutants`` runs the rows of tpz_ctl, tpz_fetch, tpz_rmd, tpz_rdo,
+tpz_tree and tpz_out, tpz_rmd and tpz_rdo against their own testbenches. The
+rows of tpz_pre join when that unit has a testbench of its own, because no
+test observes its result yet. When a rewrite removes a row's line,
+``mutants.py refresh`` drops the row and draws a replacement line in the same
+unit, and a row whose line only moved follows it.
 
 What was not run
 ----------------
 
-Toggle coverage is not measured. The mutants of tpz_pre and tpz_rmd are not
-run. Coverage and the mutants have not been run again since the full search
-replaced the 16x16 DC path, so the figures and the two exclusions above
-describe the earlier build.
+Toggle coverage is not measured. The mutants of tpz_pre are not run, because
+its result is not used yet and it has no testbench of its own.
+
+Synthesis and timing
+--------------------
+
+``make synth`` runs the OpenROAD flow named by ``FLOW_HOME`` on the whole
+design for ASAP7, with ``SYNTHESIS`` defined so every RAM wrapper over 4,096
+bits maps onto fakeram or fakeregfile macros (``syn/orfs/config.mk``). It then
+times the netlist at 2,600 ps to data pins and outputs at the slow corner
+(``syn/timing.tcl``, constraints in ``syn/tpz_top.sdc``), because resets are
+not buffered before placement. Paths from ``rst_n`` are cut in that script
+alone. The flow works in a folder under the build folder and writes
+``summary.txt`` (cells, flops, macros and worst slack, also by unit) and the
+ten worst paths. The target fails when the flow fails, a report is missing or
+no path was timed. Latches and combinational loops only warn in this flow, so
+``make elab`` stays the check for those.
+
+The full design has not been synthesized yet. Two runs of the earlier 16x16
+build, flat with speed mapping and flat with area mapping, reached the mapper
+with about 1.3 million gates after about 30 minutes and were stopped when the
+mapper ran out of the machine's memory (at 7.8 GB and 15.8 GB). The
+configuration therefore keeps the hierarchy and turns resource sharing off,
+and that setting has not been run to the end. tpz_pre alone, synthesized
+through the same target in a wrapper with flat ports, gave 70,192 cells,
+6,717 flops and a worst slack of +677 ps.

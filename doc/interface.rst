@@ -78,45 +78,45 @@ nothing, and sets ``IRQ_STATUS.UNMAPPED``.
 Registers
 ~~~~~~~~~
 
-=======  ============  ======  ==========  ======================================
-Offset   Name          Access  Reset       Fields
-=======  ============  ======  ==========  ======================================
-0x000    ID            RO      0x54505A31  block identifier
-0x004    VERSION       RO      0x00010000  version 1.0
-0x008    CTRL          WO      0           bit 0 PUSH
-0x00C    STATUS        RO      0x00000001  bit 0 IDLE, bits 6:4 QUEUED,
-                                           bits 11:8 LIVE
-0x010    IRQ_STATUS    W1C     0           bit 0 PIC_DONE, bit 1 PUSH_REFUSED,
-                                           bit 2 UNMAPPED
-0x014    IRQ_ENABLE    RW      0           same bits as IRQ_STATUS
-0x018    PUSH_ERROR    RO      0           bits 2:0 reason of the last refusal
-0x01C    DONE_ID       RO      0           bits 15:0 ID of the last finished
-                                           picture
-0x040    PIC_ID        RW      0           bits 15:0 picture ID
-0x044    PIC_SIZE      RW      0           bits 12:0 width, bits 27:16 height
-0x048    PIC_FORMAT    RW      0           bit 0 format (0 P010, 1 8-bit
-                                           planar), bit 1 ``BD`` is 10, bit 4
-                                           table bank
-0x04C    PIC_QP        RW      0           bits 5:0 QP, bits 12:8 Cb offset,
-                                           bits 20:16 Cr offset (signed)
-0x050    BASE_Y_LO     RW      0           luma base, bits 31:0
-0x054    BASE_Y_HI     RW      0           luma base, bits 39:32 in 7:0
-0x058    BASE_CB_LO    RW      0           Cb or CbCr base, bits 31:0
-0x05C    BASE_CB_HI    RW      0           bits 39:32 in 7:0
-0x060    BASE_CR_LO    RW      0           Cr base, bits 31:0
-0x064    BASE_CR_HI    RW      0           bits 39:32 in 7:0
-0x068    STRIDE        RW      0           bits 15:0 luma stride, bits 31:16
-                                           chroma stride, in bytes
-0x06C    PIC_SEARCH    RW      0x00000140  bits 2:0 ``DEPTH_MIN``, bits 6:4
-                                           ``DEPTH_MAX``, bit 8 ``TU_SPLIT``,
-                                           bit 9 ``STRONG_SMOOTH``
-0x070    PIC_RMD_CAP   RW      0x000AAAAA  bits ``4d + 3 .. 4d`` ``RMD_CAP[d]``
-                                           for depth ``d`` in 0 to 4
-0x074    PIC_RDO_COUNT RW      0x000002FE  bits ``2d + 1 .. 2d``
-                                           ``RDO_COUNT[d]``
-0x078    PIC_GUARD     RW      0x0A8C0960  bits 15:0 ``GUARD_SPLIT``, bits
-                                           31:16 ``GUARD_FALLBACK``
-=======  ============  ======  ==========  ======================================
+=======  ==============  ======  ==========  ======================================
+Offset   Name            Access  Reset       Fields
+=======  ==============  ======  ==========  ======================================
+0x000    ID              RO      0x54505A31  block identifier
+0x004    VERSION         RO      0x00010000  version 1.0
+0x008    CTRL            WO      0           bit 0 PUSH
+0x00C    STATUS          RO      0x00000001  bit 0 IDLE, bits 6:4 QUEUED,
+                                             bits 11:8 LIVE
+0x010    IRQ_STATUS      W1C     0           bit 0 PIC_DONE, bit 1 PUSH_REFUSED,
+                                             bit 2 UNMAPPED
+0x014    IRQ_ENABLE      RW      0           same bits as IRQ_STATUS
+0x018    PUSH_ERROR      RO      0           bits 2:0 reason of the last refusal
+0x01C    DONE_ID         RO      0           bits 15:0 ID of the last finished
+                                             picture
+0x040    PIC_ID          RW      0           bits 15:0 picture ID
+0x044    PIC_SIZE        RW      0           bits 12:0 width, bits 27:16 height
+0x048    PIC_FORMAT      RW      0           bit 0 format (0 P010, 1 8-bit
+                                             planar), bit 1 ``BD`` is 10, bit 4
+                                             table bank
+0x04C    PIC_QP          RW      0           bits 5:0 QP, bits 12:8 Cb offset,
+                                             bits 20:16 Cr offset (signed)
+0x050    BASE_Y_LO       RW      0           luma base, bits 31:0
+0x054    BASE_Y_HI       RW      0           luma base, bits 39:32 in 7:0
+0x058    BASE_CB_LO      RW      0           Cb or CbCr base, bits 31:0
+0x05C    BASE_CB_HI      RW      0           bits 39:32 in 7:0
+0x060    BASE_CR_LO      RW      0           Cr base, bits 31:0
+0x064    BASE_CR_HI      RW      0           bits 39:32 in 7:0
+0x068    STRIDE          RW      0           bits 15:0 luma stride, bits 31:16
+                                             chroma stride, in bytes
+0x06C    PIC_SEARCH      RW      0x00000140  bits 2:0 ``DEPTH_MIN``, bits 6:4
+                                             ``DEPTH_MAX``, bit 8 ``TU_SPLIT``,
+                                             bit 9 ``STRONG_SMOOTH``
+0x070    PIC_RMD_CAP     RW      0x000AAAAA  bits ``4d + 3 .. 4d`` ``RMD_CAP[d]``
+                                             for depth ``d`` in 0 to 4
+0x074    PIC_RDO_COUNT   RW      0x000002FE  bits ``2d + 1 .. 2d``
+                                             ``RDO_COUNT[d]``
+0x078    PIC_GUARD       RW      0x0A8C0960  bits 15:0 ``GUARD_SPLIT``, bits
+                                             31:16 ``GUARD_FALLBACK``
+=======  ==============  ======  ==========  ======================================
 
 Bits not listed read as zero and ignore writes. Registers 0x040 to 0x078 form
 the shadow set, which PUSH copies into the configuration ring, so firmware can

@@ -53,8 +53,12 @@ Interface             From, to         Payload
                                        candidate store half written
 ``tpz_desc_if``       tree, rdo        CTU start, so rdo can fill its original
                                        cache from the slot
+``tpz_job_if``        tree, rdo        lane job, one interface per lane
+``tpz_result_if``     rdo, tree        lane result, one per lane
+``tpz_commit_if``     tree, rdo        scratch-to-final-store copy, one per lane
 ``tpz_done_ctu_if``   tree, out        descriptor, final store half, decision list
-                                       length, CTU distortion and rate
+                                       length, CTU distortion and rate, nominal
+                                       count and guard flags
 ``tpz_done_if``       out, ctl         tag of a picture whose last CTU has left
                                        both streams (release)
 ====================  ===============  ==========================================
@@ -255,9 +259,9 @@ The final store in tpz_tree has two halves, one written by the lanes while
 tpz_out reads the other. Each half has two banks, one per lane, of 384 words:
 luma 4x4 block ``(bx, by)`` at ``16 * by + bx``, Cb at ``256 + 8 * by + bx``
 and Cr at ``320 + 8 * by + bx``. A word holds 16 samples and 16 levels in
-raster order within the 4x4 block. A bank bit per 4x4 block and component says
-which bank holds the final data, so a decision flips bits instead of copying
-data.
+raster order within the 4x4 block. Winners reach the store through commits
+from the lanes' scratch buffers, and a bank bit per word, set by every lane
+write, says which bank holds the final data.
 
 Beside it the decision list holds the CU and transform-tree entries of the CTU
 in coding order (``dl_entry_t``), from which tpz_out builds the syntax packet.

@@ -153,9 +153,19 @@ Test                        What it shows
                             bursts, at most eight outstanding, padded slot
                             contents and downsampled copies, descriptors and
                             slot back-pressure
-``test-rdo``                the lanes against the model's prediction,
-                            transforms, quantization and rates, with random
+``test-rdo``                every block size, all 35 modes, QP 0 to 51 at
+                            both bit depths and chroma offsets against the
+                            model's lane job, the committed final-store
+                            words, both lanes at once, results matched by ID,
+                            commits in order, issue rate, the chain latency
+                            of each size behind a background block, random
                             gaps, back-pressure and reset in mid-traffic
+``test-rmd``                the candidate store of whole pictures against the
+                            model's rough search in the depth ranges {0,1}
+                            to {3,4} and 0 to 4, both bit depths, strong
+                            smoothing, 200x120 edges, a mixed quadrant, short
+                            lists, reader stalls, reset in mid-picture, and
+                            the cycles per CTU at the largest caps
 ==========================  ==================================================
 
 Results
@@ -235,9 +245,9 @@ These need features that the current build does not have yet.
 ==========================  ==================================================
 Test                        What it will show
 ==========================  ==================================================
-rough search time           tpz_rmd cycles per CTU with the largest caps
-mixed quadrant              planar and DC scored beside angular seeds, and
-                            the quality run against exhaustive search
+quality                     the total J of each picture against the model's
+                            exhaustive search, which includes the mixed
+                            quadrant of design review finding 11
 early skip scale            the skip test on cost sets that differ only in
                             scale gives the same decision
 boundary idle               lane idle at picture boundaries, between smooth
@@ -250,5 +260,5 @@ abort                       abort at every stage, during an abort, with a
                             PUSH, and with one stream's packet finished and
                             the other's open, then a bit-exact picture
 nominal against cycles      the nominal count of each CTU never below its
-                            measured cycles
+                            measured cycles, once the schedule meets it
 ==========================  ==================================================

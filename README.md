@@ -104,13 +104,50 @@ build.
 
 | Figure | Value | Target |
 |---|---|---|
-@RESULTS@
+| Model self-tests | 334 passed, 0 failed | `make test-model` |
+| Top-level tests, bit-exact with all three invariants, 200-cycle latency and 10% stalls by default | 32 passed, 0 failed, 3 known failures (the cycle budgets below) | `make test-top` |
+| tpz_rdo unit tests | 15 passed, 0 failed, 6 known failures (the lane latencies below) | `make test-rdo` |
+| tpz_rmd unit tests | 14 passed, 0 failed | `make test-rmd` |
+| tpz_fetch unit tests | 17 passed, 0 failed | `make test-fetch` |
+| RAM wrapper tests, behavioural against macro tiling | 16 passed, 0 failed | `make test-ram` |
+| CTU period, 10-bit noise at QP 22, depths {3,4} / {2,3} / {1,2} (target 3,000) | 9,906 / 9,464 / 6,289 cycles | `make test-top` (cycles_noise_depth34, 23, 12) |
+| Nominal count of the same CTUs | 4,633 / 3,764 / 3,202 | `make test-top` (same tests) |
+| Cycles per CTU, 352x288 P010 10-bit noise, reset settings, push to last beat | 8,001 | `make test-top` (noise_p010_bd10_qp22) |
+| Cycles per CTU, 1280x720 P010 10-bit gradients, reset settings | 7,908 | `make test-top` (gradients_720p_p010_bd10_qp27) |
+| RDO lane latency from job accept, 4x4 / 8x8 / 16x16 / 32x32 (limits 28, 64, 210 from the first prediction beat, 4 cycles after accept) | 13 / 32 / 68 / 216 cycles | `make test-rdo` (latency_*) |
+| RDO lane issue interval, 4x4 / 8x8 / 16x16 / 32x32 | 1 / 4 / 16 / 64 cycles | `make test-rdo` |
+| tpz_rmd cycles per CTU with every list at 10, depths {0,1} / {2,3} / {3,4} / 0 to 4 | 2,634 / 2,863 / 3,834 / 7,983 at most | `make test-rmd` (depth_*) |
+| Fetch period per CTU at 200-cycle latency, P010 / 8-bit planar | 1,286 / 1,603 (budget 1,296 / 1,664) | `make test-fetch` (budget_p010, budget_planar8) |
+@CIFIGS@
 
 ## Known issues
 
 Targets not met:
 
-@KNOWN_TARGETS@
+- Target 1 is missed by about three times. The encoder runs each step of a
+  hypothesis to its results before the next, the lanes return results in
+  issue order with no priority for chain jobs, and the lanes take no jobs
+  during each CTU's 193-cycle cache fill, so the CTU period is 6,289 to
+  9,906 cycles on noise (`make test-top`, cycles_noise_*). The 3840x2160
+  target picture (`make perf`) has not been run to the end.
+- The nominal count reads about two times below the real cycles, so the guard
+  does not bound the CTU time. tpz_tree's checker compares the two, but that
+  assertion is switched off, with the reason in its bind file.
+- The chain latency of the lanes, measured from job accept, is 32, 68 and 216
+  cycles for 8x8, 16x16 and 32x32 blocks. From the first prediction beat that
+  is 28, 64 and 212, so 32x32 is 2 cycles over the architecture's 210 and the
+  six latency tests of `make test-rdo`, which count from accept, fail.
+- tpz_rmd takes 3,834 cycles per CTU with depths {3,4} and 7,983 with the
+  whole range at the largest caps (`make test-rmd`), against about 2,560 plus
+  setup in the architecture's budget. The chain of dependent 4x4 PUs adds
+  about 1,300 cycles.
+- `make synth` exists but the full design has not been synthesized: two flat
+  runs of the earlier build ran out of the machine's memory in the mapper
+  (7.8 GB and 15.8 GB), and the hierarchical setting has not been run. Timing
+  at 2,600 ps is therefore not known, and the worst paths have not been read.
+- With the reset settings (the whole depth range) the nominal count passes
+  both guard levels in nearly every CTU, so most CUs below 64x64 take the
+  fallback. Narrower depth ranges, as tpz_pre will give, stay inside them.
 
 Features not built yet:
 
@@ -127,4 +164,31 @@ Features not built yet:
 
 Known weaknesses:
 
-@KNOWN_WEAK@
+- tpz_tree keeps its edge maps in 153,600 bits of flops instead of RAM
+  wrappers. Yosys runs out of memory lowering them, so `make elab` reads
+  tpz_tree_edge as a black box and that module is checked by lint alone.
+  Banking the maps into 32 RAMs would fix both.
+- tpz_tree runs the chroma candidates in two groups, because two scratch
+  buffers per lane leave room for four beside the best, while the nominal
+  count assumes five in flight. The 4x4 loop is not closed inside tpz_rdo with
+  two contexts and speculative prediction, and the next CU does not start
+  from the first-ranked candidate's reconstruction.
+- tpz_rdo holds its original cache twice, once per lane, and does not read
+  chain jobs out ahead of background blocks, so results never return out of
+  issue order.
+- `tpz_tree_eval.sv` has about 850 lines of logic, past the 600-line split.
+- The synthesis view of every tiled RAM holds its last read word in flops.
+- tpz_out holds one CTU of the final store at a time, so a long stall on one
+  stream holds up the other after about one CTU.
+- In the bottom CTU row tpz_fetch writes the padding rows itself and holds
+  `rready` low meanwhile, up to about 100 cycles per CTU.
+- `prdata` and `pslverr` come combinationally from `paddr` through a read
+  multiplexer.
+- The picture-done tag FIFO of tpz_out is checked in simulation only, not
+  proved.
+- Toggle coverage is not measured, and the mutants of tpz_pre are drawn but
+  not run, because it has no testbench of its own and its result is unused.
+- The model's encoder and decode path share their prediction, transform and
+  quantization code, so the decode-path check shows that the syntax is
+  complete, while those functions rest on the model's hand-worked self-tests
+  and on the unit testbenches.

@@ -171,65 +171,55 @@ Test                        What it shows
 Results
 -------
 
-The table below is one run of ``make test-top`` with two tests at a time,
-after the full search reached tpz_tree and before the reworked tpz_rmd and
-tpz_rdo joined it. Every test that compares streams is bit-exact with all
-three invariants and the harness's own checks. The three
-``cycles_noise_*`` tests fail only their 3,000-cycle period budget.
-``search_settings_back_to_back`` was run again alone after the harness learned
-the smoothing bit of the header, and its row is from that run. A dash
-means the test has no two CTUs of one picture in a row. The whole list took
-7 minutes 45 seconds on two cores, most of it in
-``gradients_720p_p010_bd10_qp27``.
+The table below is the run of ``make test-top`` inside one ``.ci/run`` on
+eight cores, with the whole design. Every test that compares streams is
+bit-exact with all three invariants and the harness's own checks. The three
+``cycles_noise_*`` tests fail only their 3,000-cycle period budget and are
+listed as known failures. A dash means the test has no two CTUs of one
+picture in a row.
 
 =======================================  ======  =====  ======  ======  ===========
 Test                                     Result  Wall   Cycles  Period  Nominal
                                                  (s)    /CTU            max/mean
 =======================================  ======  =====  ======  ======  ===========
-``one_ctu_p010_bd10_qp32``               PASS        3  22,017       -  3,987/3,987
-``one_ctu_planar8_bd8_qp22``             PASS        4  23,105       -  3,987/3,987
-``flat_p010_bd8_qp27``                   PASS        3  22,025       -  3,987/3,987
-``two_wide_planar8_bd8_qp27``            PASS        3  15,870  10,207  3,987/3,987
-``one_wide_p010_bd8_qp37``               PASS        5  16,302  11,024  3,987/3,987
-``mid_ctu_planar8_bd10_qp22``            PASS       17  12,073  10,488  3,987/3,346
-``mid_ctu_p010_bd10_qp51``               PASS       20  12,182  10,630  3,987/3,346
-``noise_p010_bd10_qp22``                 PASS       58  10,740  10,311  3,987/3,675
-``noise_planar8_bd8_qp0``                PASS        4  22,067       -  3,987/3,987
-``cellauto_planar8_bd8_stride4k``        PASS       10  13,095   9,639  3,987/3,987
-``gradients_720p_p010_bd10_qp27``        PASS      361   9,904   9,849  3,987/3,860
-``back_to_back``                         PASS       30  11,312  10,435  3,987/3,666
-``one_ctu_pictures``                     PASS       13  11,672       -  3,987/3,987
-``ring_reuse``                           PASS       17  11,467  10,464  3,987/3,592
-``apb_errors``                           PASS       13  11,576       -  3,987/3,987
-``latency20_seed1``                      PASS       11  11,314  10,469  3,987/3,559
-``latency200_seed2``                     PASS       18  11,371  10,454  3,987/3,559
-``reset_mid_traffic``                    PASS       17  12,033  10,460  3,987/3,417
-``ring_full_one_ctu``                    PASS       36  16,431       -  3,987/3,987
-``cycles_noise_depth34``                 FAIL       17  19,143  17,973  4,633/4,633
-``cycles_noise_depth23``                 FAIL       15  15,114  14,128  3,764/3,764
-``cycles_noise_depth12``                 FAIL       16   8,737   7,820  3,202/3,202
-``second_candidate_64x64``               PASS       25   7,275   6,782  3,010/3,010
-``flat_ties_mid``                        PASS       55   9,386   8,335  4,160/2,551
-``noise_clip_planar8_bd10_qp22``         PASS       18  15,177  13,351  4,633/3,544
-``edge_200x120_mandel_p010_bd10_qp32``   PASS       11  11,592   9,947  3,987/3,158
-``edge_200x120_noise_planar8_bd8_qp22``  PASS       10  11,119   9,613  3,964/2,990
-``edge_200x120_mid_p010_bd8_qp37``       PASS       14  14,207  12,999  3,284/2,421
-``tu_split_on``                          PASS       12   8,879   7,766  3,202/2,431
-``tu_split_off``                         PASS        6   6,152   4,972  2,880/2,005
-``guard_not_reached``                    PASS       16  29,667  28,005  6,080/6,080
-``guard_split_only``                     PASS        9  19,000  17,258  4,814/4,814
-``guard_both``                           PASS        3   6,836   5,110  2,114/2,114
-``search_settings_back_to_back``         PASS       27   9,859   8,682  4,633/2,816
+``one_ctu_p010_bd10_qp32``               PASS       4  19,128       -  3,987/3,987
+``one_ctu_planar8_bd8_qp22``             PASS       5  20,219       -  3,987/3,987
+``flat_p010_bd8_qp27``                   PASS       4  19,142       -  3,987/3,987
+``two_wide_planar8_bd8_qp27``            PASS       4  13,264   7,827  3,987/3,987
+``one_wide_p010_bd8_qp37``               PASS       7  13,518   8,259  3,987/3,987
+``mid_ctu_planar8_bd10_qp22``            PASS      12   8,308   6,562  3,987/3,346
+``mid_ctu_p010_bd10_qp51``               PASS      14   8,312   6,591  3,987/3,346
+``noise_p010_bd10_qp22``                 PASS      41   8,001   7,570  3,987/3,675
+``noise_planar8_bd8_qp0``                PASS       5  19,402       -  3,987/3,987
+``cellauto_planar8_bd8_stride4k``        PASS       7  11,345   8,147  3,987/3,987
+``gradients_720p_p010_bd10_qp27``        PASS     304   7,908   7,856  3,987/3,860
+``back_to_back``                         PASS      23   8,462   6,865  3,987/3,666
+``one_ctu_pictures``                     PASS      14   9,549       -  3,987/3,987
+``ring_reuse``                           PASS      20   8,547   6,580  3,987/3,592
+``apb_errors``                           PASS      14   9,352       -  3,987/3,987
+``latency20_seed1``                      PASS      15   8,018   6,876  3,987/3,559
+``latency200_seed2``                     PASS      15   8,072   6,863  3,987/3,559
+``reset_mid_traffic``                    PASS      15   8,825   6,573  3,987/3,417
+``ring_full_one_ctu``                    PASS      58  16,350       -  3,987/3,987
+``cycles_noise_depth34``                 FAIL      15  11,051   9,906  4,633/4,633
+``cycles_noise_depth23``                 FAIL      14  10,445   9,464  3,764/3,764
+``cycles_noise_depth12``                 FAIL      10   7,224   6,289  3,202/3,202
+``second_candidate_64x64``               PASS      21   6,293   5,805  3,010/3,010
+``flat_ties_mid``                        PASS      28   6,651   5,781  4,160/2,551
+``noise_clip_planar8_bd10_qp22``         PASS      13   8,811   7,251  4,633/3,544
+``edge_200x120_mandel_p010_bd10_qp32``   PASS      12   8,276   6,521  3,987/3,158
+``edge_200x120_noise_planar8_bd8_qp22``  PASS      13   8,230   6,802  3,964/2,990
+``edge_200x120_mid_p010_bd8_qp37``       PASS      13   8,859   7,869  3,284/2,421
+``tu_split_on``                          PASS       9   6,467   5,345  3,202/2,431
+``tu_split_off``                         PASS       7   5,296   4,128  2,880/2,005
+``guard_not_reached``                    PASS      13  19,452  17,743  6,080/6,080
+``guard_split_only``                     PASS      10  14,146  12,413  4,814/4,814
+``guard_both``                           PASS       4   5,672   3,950  2,114/2,114
+``search_settings_back_to_back``         PASS      30   7,087   5,860  4,633/2,816
 =======================================  ======  =====  ======  ======  ===========
 
-In every test the measured period is two to five times the nominal count of
+In every test the measured period is about two times the nominal count of
 the same CTUs, so the nominal count does not bound the real cycles yet.
-
-The same list on the build with the reworked tpz_rmd and tpz_rdo passes 11 of
-35. The other 24 differ from the model within their first CTUs (for example
-the first CU of ``noise_p010_bd10_qp22`` is coded as one 64x64 CU where the
-model splits to 8x8), and the ``cycles_noise_*`` periods are 10,154, 9,693
-and 6,371 cycles.
 
 ``make perf`` was run on the earlier build, with the checkers, but not to the
 end. ``edge_1080p_mandel_p010_bd10_qp27`` ran whole in 674 seconds and was

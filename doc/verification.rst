@@ -159,8 +159,8 @@ Checker                     Cover points
 ``tpz_rdo_chk``             both lanes with jobs in flight, a result stalled
                             on each lane
 ``tpz_tree_chk``            a CTU handed to tpz_out while it still holds the
-                            other half, a lane writing one half of the final
-                            store while tpz_out holds the other
+                            other half, both lanes committing in one cycle,
+                            results offered on both lanes in one cycle
 ``tpz_out_chk``             each stream stalled on a ``tlast`` beat, the
                             first beat of a picture's first packet with
                             ``tuser`` on each stream, a picture done
@@ -177,10 +177,9 @@ while that picture is unfinished, so each must be refused. The harness checks
 ``pslverr``, ``PUSH_ERROR`` and ``IRQ_STATUS`` against the interface
 specification, and the checker checks every reason exactly.
 
-Two cover points are excluded, each with its reason in the exclusion file:
-the result stalls of both lanes. The lanes never offer a result in the same
-cycle in this build, so tpz_tree takes every result at once. The tpz_rdo
-testbench stalls results with random back-pressure.
+No cover point is excluded. The result stalls of both lanes, excluded in the
+16x16 build because its lanes never offered results in the same cycle, are
+now hit at the top level.
 
 The ``ring_full_one_ctu`` test pushes 22 one-CTU pictures under 90% stream
 stalls. It fills the ring with six pictures in flight and four queued, and
@@ -210,7 +209,21 @@ tpz_tree and tpz_out, tpz_rmd and tpz_rdo against their own testbenches. The
 rows of tpz_pre join when that unit has a testbench of its own, because no
 test observes its result yet. When a rewrite removes a row's line,
 ``mutants.py refresh`` drops the row and draws a replacement line in the same
-unit, and a row whose line only moved follows it.
+unit, and a row whose line only moved follows it. The rewrite of the search
+removed eight rows and drew eight new ones. A known failure of a test list
+does not count as a kill, because it fails with or without the fault.
+
+Five survivors pass without a kill. Mutants 2, 30 and 36 each write an
+element that does not exist (past the ring, past the mode grid, past the last
+read place), and eqy proves each mutated module equivalent to the original.
+Two are waived. Mutant 17 marks the availability of one unit past the block's
+side, which no block size expands into its output, but eqy matches the
+internal nets by name and fails on that unit. Mutant 37 rewrites a holding
+register of the 32-point forward pass on the even beats of a line, whose
+folded sums are discarded, and the even beat before every odd beat rewrites it
+anyway, but eqy cannot show that within its bounded depth. The eqy proof of
+mutant 36 partitions every transposer bank and takes about a quarter of an
+hour.
 
 What was not run
 ----------------

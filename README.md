@@ -118,7 +118,11 @@ build.
 | RDO lane issue interval, 4x4 / 8x8 / 16x16 / 32x32 | 1 / 4 / 16 / 64 cycles | `make test-rdo` |
 | tpz_rmd cycles per CTU with every list at 10, depths {0,1} / {2,3} / {3,4} / 0 to 4 | 2,634 / 2,863 / 3,834 / 7,983 at most | `make test-rmd` (depth_*) |
 | Fetch period per CTU at 200-cycle latency, P010 / 8-bit planar | 1,286 / 1,603 (budget 1,296 / 1,664) | `make test-fetch` (budget_p010, budget_planar8) |
-@CIFIGS@
+| Formal proofs, unbounded | 5 of 5 proved | `make formal` |
+| Line / branch coverage of the RTL over the top-level tests | 97.5% / 98.8% | `make coverage` |
+| Test plan cover points hit | 36 of 36, none excluded | `make coverage` |
+| Mutants of tpz_ctl, tpz_fetch, tpz_rmd, tpz_rdo, tpz_tree and tpz_out (26 rows) | 21 killed, 3 proved equivalent by eqy, 2 waived | `make mutants` |
+| Whole CI run (`.ci/run`), 8 cores | 27 minutes, before the eqy proof of mutant 36 joined it (about 15 minutes more, measured alone) | |
 
 ## Known issues
 

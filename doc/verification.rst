@@ -222,8 +222,7 @@ internal nets by name and fails on that unit. Mutant 37 rewrites a holding
 register of the 32-point forward pass on the even beats of a line, whose
 folded sums are discarded, and the even beat before every odd beat rewrites it
 anyway, but eqy cannot show that within its bounded depth. The eqy proof of
-mutant 36 partitions every transposer bank and takes about a quarter of an
-hour.
+mutant 36 partitions every transposer bank and takes about seven minutes.
 
 What was not run
 ----------------

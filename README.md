@@ -122,7 +122,7 @@ build.
 | Line / branch coverage of the RTL over the top-level tests | 97.5% / 98.8% | `make coverage` |
 | Test plan cover points hit | 36 of 36, none excluded | `make coverage` |
 | Mutants of tpz_ctl, tpz_fetch, tpz_rmd, tpz_rdo, tpz_tree and tpz_out (26 rows) | 21 killed, 3 proved equivalent by eqy, 2 waived | `make mutants` |
-| Whole CI run (`.ci/run`), 8 cores | 27 minutes, before the eqy proof of mutant 36 joined it (about 15 minutes more, measured alone) | |
+| Whole CI run (`.ci/run`), 8 cores | 27 minutes, before the eqy proof of mutant 36 joined it (7 minutes more, measured alone) | |
 
 ## Known issues
 

@@ -190,6 +190,8 @@ Known weaknesses:
   multiplexer.
 - The picture-done tag FIFO of tpz_out is checked in simulation only, not
   proved.
+- CI takes about 35 minutes on 8 cores, most of it in the mutant builds and
+  the coverage run, so a 2-core machine will take well over an hour.
 - Toggle coverage is not measured, and the mutants of tpz_pre are drawn but
   not run, because it has no testbench of its own and its result is unused.
 - The model's encoder and decode path share their prediction, transform and

@@ -85,6 +85,12 @@ package tpz_pkg;
   localparam int unsigned JobIdW = 8;
   localparam int unsigned RefUnits = 33;
 
+  // 4x4 loop store: slots per lane, and the five reference units of a 4x4 block
+  // in substitution order (below-left, left, above-left corner, above, above-right)
+  localparam int unsigned LoopSlots = 8;
+  localparam int unsigned LoopSlotW = 3;
+  localparam int unsigned LoopUnits = 5;
+
   // Rate tables: Q4 bit costs, lambdas in Q8
   localparam int unsigned CostW = 8;
   localparam int unsigned NumCosts = 36;
@@ -198,9 +204,17 @@ package tpz_pkg;
     logic [MaxRdoCands-1:0][ModeW-1:0] mode;
   } cand_t;
 
+  // Reference unit of a 4x4 luma job taken from an earlier loop job's reconstruction
+  typedef struct packed {
+    logic take;
+    logic lane;
+    logic [LoopSlotW-1:0] slot;
+  } splice_t;
+
   // Lane job: one transform block of one component with one mode. The lane
   // writes its reconstruction and levels into the scratch buffer named by scratch at the
-  // block's final store addresses; chain jobs go ahead of background blocks.
+  // block's final store addresses, or a loop job into its loop slot; chain jobs go ahead
+  // of background blocks. ctu names the original cache half of the job's CTU.
   typedef struct packed {
     logic [JobIdW-1:0] id;
     tag_t tag;
@@ -212,11 +226,19 @@ package tpz_pkg;
     qp_t qp;
     logic chain;
     logic scratch;
+    logic ctu;
+    logic loop;
+    logic [LoopSlotW-1:0] loop_slot;
+    logic [LoopUnits-1:0] avail;
+    splice_t [LoopUnits-1:0] splice;
     logic [MaxRefs-1:0][SampleW-1:0] refs;
   } job_t;
 
-  // Copy of one square region of a lane's scratch buffer into the final store
+  // Copy of one square region of a lane's scratch buffer into the final store, or of
+  // one loop slot into the final store word of a 4x4 luma block
   typedef struct packed {
+    logic from_loop;
+    logic [LoopSlotW-1:0] loop_slot;
     logic scratch;
     comp_e comp;
     logic [3:0] x4;

@@ -28,10 +28,10 @@ module tpz_rdo
 
   // CTU start and fill
   logic filling;
-  logic fill_ready;
+  logic [1:0] half_ready;
   logic fill_done;
-  logic job_region;
   logic next_region;
+  loop_link_t [NumLanes-1:0] loop_link;
   logic ctu_start;
   slot_t slot_q;
 
@@ -41,17 +41,15 @@ module tpz_rdo
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       filling <= 1'b0;
-      fill_ready <= 1'b0;
-      job_region <= 1'b0;
+      half_ready <= '0;
       next_region <= 1'b0;
     end else if (ctu_start) begin
       filling <= 1'b1;
-      fill_ready <= 1'b0;
-      job_region <= next_region;
+      half_ready[next_region] <= 1'b0;
       next_region <= !next_region;
     end else if (fill_done) begin
       filling <= 1'b0;
-      fill_ready <= 1'b1;
+      half_ready[!next_region] <= 1'b1;
     end
   end
 
@@ -86,11 +84,12 @@ module tpz_rdo
       .result     (result0),
       .commit     (commit0),
       .fs_wr      (fs_wr0),
-      .fill_ready (fill_ready),
-      .job_region (job_region),
+      .half_ready (half_ready),
       .cache_req  (cache_req[0]),
       .cache_data (cache_data[0]),
-      .region_busy(region_busy[0])
+      .region_busy(region_busy[0]),
+      .loop_out   (loop_link[0]),
+      .loop_in    (loop_link[1])
   );
 
   tpz_rdo_lane u_lane1 (
@@ -101,11 +100,12 @@ module tpz_rdo
       .result     (result1),
       .commit     (commit1),
       .fs_wr      (fs_wr1),
-      .fill_ready (fill_ready),
-      .job_region (job_region),
+      .half_ready (half_ready),
       .cache_req  (cache_req[1]),
       .cache_data (cache_data[1]),
-      .region_busy(region_busy[1])
+      .region_busy(region_busy[1]),
+      .loop_out   (loop_link[1]),
+      .loop_in    (loop_link[0])
   );
 
 endmodule

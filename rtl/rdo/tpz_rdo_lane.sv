@@ -14,12 +14,23 @@ module tpz_rdo_lane
            tpz_result_if.source                 result,
            tpz_commit_if.sink                   commit,
            tpz_fs_wr_if.lane                    fs_wr,
-    input  logic                                fill_ready,
-    input  logic                                job_region,
+    input  logic                [          1:0] half_ready,
     output cache_req_t                          cache_req,
     input  sample_t             [BeatElems-1:0] cache_data,
-    output logic                [          1:0] region_busy
+    output logic                [          1:0] region_busy,
+    output loop_link_t                          loop_out,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  loop_link_t                          loop_in
+    /* verilator lint_on UNUSEDSIGNAL */
 );
+
+  // Cache half of the offered job
+  logic job_region;
+
+  assign job_region = job.job.ctu;
+
+  // Loop store not built yet
+  assign loop_out = '0;
 
   localparam int unsigned CountW = $clog2(CtxDepth + 1);
   localparam int unsigned TailW = 8;
@@ -52,7 +63,7 @@ module tpz_rdo_lane
     job_tail  = TailW'(job_beats) + job_span - TailW'(1);
   end
 
-  assign job.ready = fill_ready && spacing == '0 && tail <= job_span
+  assign job.ready = half_ready[job_region] && spacing == '0 && tail <= job_span
       && ctx_count < CountW'(CtxDepth);
   assign accept = job.valid && job.ready;
 

@@ -79,6 +79,14 @@ package tpz_rdo_pkg;
     logic [2:0] log2_size;
   } cache_req_t;
 
+  // Loop store state one lane shows the other: the edges of each slot and the
+  // slots whose job is taken but not yet reconstructed
+  typedef struct packed {
+    logic [LoopSlots-1:0] pending;
+    logic [LoopSlots-1:0][3:0][SampleW-1:0] right;
+    logic [LoopSlots-1:0][3:0][SampleW-1:0] bottom;
+  } loop_link_t;
+
   // Quantizer settings of one job
   typedef struct packed {
     logic [14:0] scale;

@@ -159,8 +159,9 @@ module tpz_tree
     end
   end
 
-  // Descriptor to tpz_rdo ahead of the jobs
+  // Descriptor to tpz_rdo ahead of the jobs; the k-th start fills cache half k mod 2
   logic rdo_valid;
+  logic rdo_half;
 
   assign rdo_ctu.valid = rdo_valid;
   assign rdo_ctu.desc  = desc_q;
@@ -169,9 +170,11 @@ module tpz_tree
     if (!rst_n) begin
       rdo_valid <= 1'b0;
       rdo_sent  <= 1'b0;
+      rdo_half  <= 1'b1;
     end else if (take) begin
       rdo_valid <= 1'b1;
       rdo_sent  <= 1'b0;
+      rdo_half  <= !rdo_half;
     end else if (rdo_valid && rdo_ctu.ready) begin
       rdo_valid <= 1'b0;
       rdo_sent  <= 1'b1;
@@ -370,6 +373,7 @@ module tpz_tree
       .rst_n           (rst_n),
       .tag             (desc_q.tag),
       .qp              (desc_q.qp),
+      .ctu_half        (rdo_half),
       .bit_depth_10    (bit_depth_10_q),
       .req_valid       (req_valid),
       .req             (req),

@@ -18,6 +18,7 @@ module tpz_tree_lanes
     // CTU context
     input tag_t tag,
     input qp_t  qp,
+    input logic ctu_half,
     input logic bit_depth_10,
 
     // Job requests from the evaluation
@@ -251,6 +252,11 @@ module tpz_tree_lanes
         job_q[l].qp        <= qp;
         job_q[l].chain     <= stage_req.chain;
         job_q[l].scratch   <= stage_req.slot[1];
+        job_q[l].ctu       <= ctu_half;
+        job_q[l].loop      <= 1'b0;
+        job_q[l].loop_slot <= '0;
+        job_q[l].avail     <= '1;
+        job_q[l].splice    <= '0;
         job_q[l].refs      <= subst_refs;
       end
     end

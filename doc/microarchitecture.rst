@@ -157,17 +157,68 @@ taken, so a commit taken with the result or later sees the job's data.
 CTU start and original cache
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The original cache holds two CTUs and is shared by the lanes. A CTU start is
-taken once neither lane still reads the region of the CTU before last, and its
-fill copies the source slot in 193 cycles, after which the slot goes back to
-fetch and the lanes take jobs again. Every job offered after a start belongs to
-the new CTU, so a lane holds its jobs while that fill runs. The cache keeps
-4-sample quads in four banks, quad ``(row, col4)`` in bank
-``col4[1:0] ^ {row[0], row[1]}``. The four quads of a beat (four rows of one
-quad for 4x4, two rows of two quads for 8x8, one row of four quads otherwise)
-always fall in different banks. Each bank has two halves by ``col4[2]``, so a
-fill writes all eight quads of a slot word in one cycle, and each bank is held
-twice, one copy per lane, so the lanes never wait for each other.
+The original cache holds two whole CTUs, one in each half, and both lanes read
+the same copy. The ``k``-th CTU start fills half ``k mod 2`` and every job of
+that CTU names the half in its ``ctu`` bit. tpz_rdo takes a start once the
+previous fill is done and neither lane has a job in flight on the half it will
+overwrite (``region_busy``). The fill reads one source slot word per cycle and
+its last write lands 193 cycles after the start is taken. Two cycles later
+``half_ready`` rises for the half and the slot goes back to fetch. The lanes
+keep taking jobs of the other half throughout, so the fill of the next CTU
+hides behind the jobs of the current one.
+
+A lane reads one beat per cycle and gets it on the next cycle, never stalled.
+The cache keeps 4-sample quads in four banks, with quad ``(row, col4)`` of a
+component in bank ``col4[1:0] ^ {row[0], row[1]}``. The four quads of any beat
+land in four different banks:
+
+================  =========================  ==============================
+Block             Quads of one beat          Why the banks differ
+================  =========================  ==============================
+4x4               rows ``r`` to ``r+3``,     ``row[1:0]`` takes all four
+                  one ``col4``               values
+8x8               rows ``r``, ``r+1``,       ``row[0]`` flips bit 1 and
+                  ``col4`` ``c``, ``c+1``    ``col4[0]`` flips bit 0
+16x16, 32x32      one row, ``col4`` ``c``    ``col4[1:0]`` takes all four
+                  to ``c+3``                 values
+================  =========================  ==============================
+
+Every bank is split into side 0 and side 1 by ``col4[2]``, plus a third RAM
+that holds the XOR of the two sides. All three use the quad's source slot
+word as the address (``2 * row + col4[3]`` for luma, ``128 + row`` for Cb and
+``160 + row`` for Cr), plus 192 for cache half 1. A slot word carries quads
+``q`` and ``q + 4`` of the same bank and address, so the fill writes both
+sides and their XOR together and never reads the cache.
+
+Because each lane wants exactly one quad from each bank, a bank only has to
+settle a pair of requests. Lane 0 always reads directly. Lane 1 reads directly
+unless it wants another word of the same side, and then it reads the other
+side and the XOR RAM at its own address and XORs the two words back:
+
+========================================  ==========================  ==================
+Requests in one bank                      Side 0, side 1 and XOR      Lane 1 data
+                                          RAM reads
+========================================  ==========================  ==================
+only one lane reads                       one side                    direct
+lanes on different sides                  both sides                  direct
+same side, same address                   one side, shared            direct
+same side, different addresses            both sides and XOR          other side ^ XOR
+========================================  ==========================  ==================
+
+No RAM is ever asked for two words, so two reads never collide. For example,
+lane 0 reading row 5 of a luma 16x16 block at ``col4`` 4 to 7 while lane 1
+reads the 4x4 block at rows 8 to 11, ``col4`` 5 puts both lanes on side 1 of
+all four banks. Lane 1 then gets each of its quads from side 0 and the XOR RAM.
+The same holds when the two lanes read different cache halves, which happens
+while one lane finishes a CTU and the other starts the next.
+
+The cache uses 12 RAMs of 384 by 40 bits, which is 184,320 bits against the
+122,880 bits of two CTUs and 245,760 for a copy per lane. We keep whole CTUs
+rather than two 32x32 luma quadrants because the jobs of a 64x64 CU read all
+four quadrants and each CTU start fills a whole half, so a fill per quadrant
+would hold the lanes between quadrants. An XOR group of four sides would
+save bits (153,600) but needs two slot words per write and RAMs 192 deep,
+which take two 128-deep tiles each and come to 40 tiles instead of 36.
 
 Block pipeline
 ~~~~~~~~~~~~~~
@@ -381,7 +432,7 @@ decision list              1rw 512x60    2      fakeram7_128x64         4
 rmd above line             1r1w 128x320  1      fakeregfile_128x64      5
 rmd original beats         1r1w 96x320   1      fakeregfile_128x64      5
 candidate store            1r1w 682x20   1      fakeregfile_128x64      6
-rdo original cache bank    1r1w 384x40   16     fakeregfile_128x64      3
+rdo original cache bank    1r1w 384x40   12     fakeregfile_128x64      3
 rdo transposer bank        1r1w 128x16   64     flops
 rdo scratch samples        1r1w 96x160   16     fakeregfile_128x64      3
 rdo scratch levels         1r1w 96x256   16     fakeregfile_128x64      4

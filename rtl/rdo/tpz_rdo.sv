@@ -1,7 +1,8 @@
-// Two RDO lanes around the shared original cache. A CTU start fills the cache
-// region the CTU before last used, once no lane still reads it, and every job
-// offered after the start belongs to the new CTU. The lanes take jobs again when
-// that fill is complete, and the source slot goes back to fetch at that moment.
+// Two RDO lanes around the shared original cache. A CTU start refills the cache
+// half that the CTU before last used, once the previous fill is done and neither
+// lane still has a job reading that half. The lanes keep taking jobs of the other
+// half meanwhile and take jobs of the new half from the cycle after its fill
+// completes, which is also when the source slot goes back to fetch.
 module tpz_rdo
   import tpz_pkg::*;
   import tpz_rdo_pkg::*;
@@ -25,13 +26,13 @@ module tpz_rdo
   cache_req_t [NumLanes-1:0] cache_req;
   sample_t [NumLanes-1:0][BeatElems-1:0] cache_data;
   logic [NumLanes-1:0][1:0] region_busy;
+  loop_link_t [NumLanes-1:0] loop_link;
 
   // CTU start and fill
   logic filling;
   logic [1:0] half_ready;
   logic fill_done;
   logic next_region;
-  loop_link_t [NumLanes-1:0] loop_link;
   logic ctu_start;
   slot_t slot_q;
 

@@ -374,29 +374,75 @@ References come from edge maps. Each map keeps the bottom row and right column
 of every 4x4 unit of the CTU, and there is one final map and one map per slot.
 A job reads units outside its CU from the final map, units inside its CU from
 its chain's slot map and units inside the split trial's block from slot 3.
-Availability follows the z-scan rule and the picture edges. The gather
-registers the source, address and availability of every unit in the request
-cycle, reads and places the samples in the next, and queues the result in a
-two-entry queue from which substitution fills the lane register. Map writes
-and copies are registered on their way in, so the delayed read sees the maps
-as they were when the job was requested. Units off the CTU
-come from the above lines (loaded for 128 luma and 64 chroma samples at CTU
-start, written back at the end) and from the left CTU's column, which is taken
-from the final map at the end of each CTU. The above-left corner is saved
-before the store of the CTU overwrites it. When a CU is kept, its region is
-copied from its winner's maps into the final map, and its modes into a 16x16
-mode map that gives the most probable modes.
+Availability follows the z-scan rule and the picture edges.
+
+The maps are held in RAM banks (``tpz_tree_edge_bank``), with a set of banks
+for each component. Bottom rows are banked by unit column and right columns by
+unit row. Luma bottom-row bank ``k`` holds every unit with ``x4 = k`` in all
+five maps, at address ``16 * map + y4``, and right-column bank ``k`` holds
+every unit with ``y4 = k``, at ``16 * map + x4``. Chroma has eight banks of
+each kind, laid out the same way. The above row of a job is one row of units
+and its left column is one column, so both come out of a single read of every
+bank of the component. For example, a 16x16 luma block at
+``(x4, y4) = (4, 8)`` reads units 4 to 11 of row 7 from bottom-row banks 4 to
+11 and units 8 to 15 of column 3 from right-column banks 8 to 15. The
+above-left corner shares its banks with the last unit of a 16-unit run (eight
+in chroma). That unit then lies past the CTU and is never available, so the
+corner takes the bank.
+
+We compute every bank address in the request cycle and rotate the bank outputs
+into place in the next, so the refs still come one cycle after the request.
+Block edges are written one cycle after they arrive. A copy reads its source
+in the cycle it arrives and writes its destination in the next. A bank returns
+a word written in its read cycle in place of the RAM's old word, so a request
+sees every write and copy presented before its own cycle, as it did when the
+maps were flops.
+
+A copy moves only the bottom row and right column of its region. A later job
+reads a decided region only through those units, because any other unit of
+the region is either inside the job's CU or later in z-scan order and
+unavailable. A copy of any size is therefore one read and one write of the
+banks. The bottom-right sample of a unit appears in both of its fields, but a
+block or copy writes only the bottom field of its bottom row and the right
+field of its right column, so the sample is current in one field only. A flag
+per unit and map records which one, and the corner is read from that field.
+
+Each bank has one read port, and the user must keep two rules:
+
+- a copy never comes in the same cycle as a reference request of the same
+  component,
+- a copy and block edges of the same component never come in one cycle.
+
+Other pairings are free, because every component has its own banks. At the
+end of a CTU the final map's bottom row and right column are read in the cycle
+after ``store_start``, and the banks hold them while the above line is written
+back and the left CTU column is latched. No request or copy may come during
+the store, which holds because the store starts once the lanes and commits are
+idle.
+
+Units off the CTU come from the above lines (loaded for 128 luma and 64 chroma
+samples at CTU start, written back at the end) and from the left CTU's column,
+which is taken from the final map at the end of each CTU. The above-left
+corner is saved before the store of the CTU overwrites it. When a CU is kept,
+its region is copied from its winner's maps into the final map, and its modes
+into a 16x16 mode map that gives the most probable modes.
 
 =====================  ==================  ========
 Storage                Shape               Bits
 =====================  ==================  ========
-edge maps (flops)      5 x 384 units x 80  153,600
+edge map banks         1r1w 128x40, 64     153,600
+edge map corner flags  flops               1,920
+edge bank bypass       flops               2,624
 luma above line        1rw 256x160         40,960
 chroma above lines     1rw 128x160, 2      40,960
 left CTU column        flops               1,280
 mode map               flops               1,632
 final store, list      as above
 =====================  ==================  ========
+
+The edge map banks use 80 of their 128 words in luma and 40 in chroma. We
+declare 128 words so that each bank takes one regfile macro, because a bank of
+80 words would stay in flops.
 
 The final store sets its bank bit with every lane write, so the last commit of
 a word decides which bank tpz_out reads.
@@ -426,6 +472,7 @@ fetch source slot          1rw 192x320   5      fakeram7_128x64         10
 fetch downsampled slot     1rw 96x160    5      fakeram7_128x64         3
 tree luma above line       1rw 256x160   1      fakeram7_256x32         5
 tree chroma above lines    1rw 128x160   2      fakeram7_128x64         3
+tree edge map bank         1r1w 128x40   64     fakeregfile_128x64      1
 final store samples        1rw 384x160   4      fakeram7_128x64         9
 final store levels         1rw 384x256   4      fakeram7_128x64         12
 decision list              1rw 512x60    2      fakeram7_128x64         4

@@ -1,11 +1,10 @@
 // Reconstructed edges of the CTU and reference assembly for lane jobs.
 // Every 4x4 unit keeps its bottom row and right column in five maps, the final
-// map and one per scratch slot (lane buffer). A job reads units outside its CU
-// from the final map, units inside its CU from its chain's slot map, units
-// inside a transform split trial from the trial slot and units off the CTU from
-// the above line and the left CTU column. The sources are picked in the request
-// cycle and the samples read in the next, against map writes registered on the
-// way in, so the read sees the maps as they were in the request cycle.
+// map and one per scratch slot. The maps sit in RAM banks, bottom rows banked
+// by unit column and right columns by unit row, so a job's above row and left
+// column come out of one read of every bank. A copy moves only the bottom row
+// and right column of its region, which are the only units of a region that
+// later jobs read, so it takes one read and one write of the banks.
 module tpz_tree_edge
   import tpz_pkg::*;
 #(
@@ -68,25 +67,23 @@ module tpz_tree_edge
     input logic  [     2:0] copy_log2_in
 );
 
-  localparam int unsigned UnitSamples = 8;
   localparam int unsigned FinalMap = ScratchSlots;
   localparam int unsigned LumaAbove = 128;
   localparam int unsigned ChromaAbove = 64;
   localparam int unsigned WordSamples = 16;
+  localparam int unsigned NumComps = 3;
+  localparam int unsigned LumaBanks = 16;
+  localparam int unsigned ChromaBanks = 8;
+  localparam int unsigned BankAddrW = MapW + 4;
+  // A bank holds 80 words at most, 40 in chroma. We declare 128 so that the
+  // wrapper puts each bank in one regfile macro instead of flops.
+  localparam int unsigned BankDepth = 128;
 
-  typedef logic [UnitSamples-1:0][SampleW-1:0] unit_t;
+  localparam int unsigned FieldBottom = 0;
+  localparam int unsigned FieldRight = 1;
 
-  // Unit fields: samples 0 to 3 the bottom row, 4 to 7 the right column
-  unit_t [NumMaps-1:0][FsWords-1:0] map;
-
-  function automatic logic [FsAddrW-1:0] unit_addr(input comp_e comp, input logic [3:0] ux,
-                                                   input logic [3:0] uy);
-    case (comp)
-      CompCb:  return FsAddrW'(FsCbBase) + FsAddrW'({uy[2:0], ux[2:0]});
-      CompCr:  return FsAddrW'(FsCrBase) + FsAddrW'({uy[2:0], ux[2:0]});
-      default: return FsAddrW'({uy, ux});
-    endcase
-  endfunction
+  // Samples 0 to 3 of a bottom row left to right, of a right column top to bottom
+  typedef logic [3:0][SampleW-1:0] field_t;
 
   function automatic logic in_region(input logic signed [5:0] ux, input logic signed [5:0] uy,
                                      input logic [3:0] rx, input logic [3:0] ry,
@@ -108,9 +105,20 @@ module tpz_tree_edge
     return {uy[3], ux[3], uy[2], ux[2], uy[1], ux[1], uy[0], ux[0]};
   endfunction
 
+  function automatic logic [4:0] span_of(input logic [2:0] log2);
+    return 5'd1 << (log2 - 3'd2);
+  endfunction
+
+  // Position of bank k within a run of units starting at unit start
+  function automatic logic [3:0] bank_offset(input logic [3:0] k, input logic [3:0] start,
+                                             input logic narrow);
+    return (k - start) & (narrow ? 4'd7 : 4'd15);
+  endfunction
+
   // Registered writes and line starts
   logic load_start;
   logic store_start;
+  logic store_read;
   logic edge_valid;
   logic [MapW-1:0] edge_map;
   comp_e edge_comp;
@@ -120,7 +128,6 @@ module tpz_tree_edge
   logic [31:0][SampleW-1:0] edge_bottom;
   logic [31:0][SampleW-1:0] edge_right;
   logic copy_valid;
-  logic [MapW-1:0] copy_from;
   logic [MapW-1:0] copy_to;
   comp_e copy_comp;
   logic [3:0] copy_x4;
@@ -131,11 +138,13 @@ module tpz_tree_edge
     if (!rst_n) begin
       load_start  <= 1'b0;
       store_start <= 1'b0;
+      store_read  <= 1'b0;
       edge_valid  <= 1'b0;
       copy_valid  <= 1'b0;
     end else begin
       load_start  <= load_start_in;
       store_start <= store_start_in;
+      store_read  <= store_start;
       edge_valid  <= edge_valid_in;
       copy_valid  <= copy_valid_in;
     end
@@ -149,12 +158,44 @@ module tpz_tree_edge
     edge_log2   <= edge_log2_in;
     edge_bottom <= edge_bottom_in;
     edge_right  <= edge_right_in;
-    copy_from   <= copy_from_in;
     copy_to     <= copy_to_in;
     copy_comp   <= copy_comp_in;
     copy_x4     <= copy_x4_in;
     copy_y4     <= copy_y4_in;
     copy_log2   <= copy_log2_in;
+  end
+
+  // Map banks, by component and field. The chroma components use banks 0 to 7.
+  logic [NumComps-1:0][1:0][LumaBanks-1:0] bank_rd_en;
+  logic [NumComps-1:0][1:0][LumaBanks-1:0][BankAddrW-1:0] bank_rd_addr;
+  logic [NumComps-1:0][1:0][LumaBanks-1:0] bank_wr_en;
+  logic [NumComps-1:0][1:0][LumaBanks-1:0][BankAddrW-1:0] bank_wr_addr;
+  field_t [NumComps-1:0][1:0][LumaBanks-1:0] bank_wr_data;
+  field_t [NumComps-1:0][1:0][LumaBanks-1:0] bank_rd_data;
+
+  for (genvar c = 0; c < NumComps; c++) begin : g_comp
+    for (genvar f = 0; f < 2; f++) begin : g_field
+      for (genvar k = 0; k < LumaBanks; k++) begin : g_bank
+        if (c == 0 || k < ChromaBanks) begin : g_used
+          tpz_tree_edge_bank #(
+              .Depth(BankDepth),
+              .Width($bits(field_t))
+          ) u_bank (
+              .clk    (clk),
+              .rst_n  (rst_n),
+              .wr_en  (bank_wr_en[c][f][k]),
+              .wr_addr(bank_wr_addr[c][f][k]),
+              .wr_data(bank_wr_data[c][f][k]),
+              .rd_en  (bank_rd_en[c][f][k]),
+              .rd_addr(bank_rd_addr[c][f][k]),
+              .rd_data(bank_rd_data[c][f][k])
+          );
+        end else begin : g_mirror
+          // Chroma runs wrap at eight units, so banks 8 to 15 mirror 0 to 7
+          assign bank_rd_data[c][f][k] = bank_rd_data[c][f][k-ChromaBanks];
+        end
+      end
+    end
   end
 
   // Off-CTU neighbours: above line segment, left CTU column, corners
@@ -219,16 +260,13 @@ module tpz_tree_edge
     end
   end
 
-  // The CTU's bottom row goes back to the line from the final map
+  // The CTU's bottom row goes back to the line. Its final map words were read
+  // in the store_start cycle, and the banks hold them while the store runs.
   always_comb begin
     for (int k = 0; k < WordSamples; k++) begin
-      logic [3:0] col;
-      logic [3:0] ccol;
-      col = {word_count[1:0], 2'(k / 4)};
-      ccol = {1'b0, word_count[0], 2'(k / 4)};
-      line_wdata_y[k] = map[FinalMap][unit_addr(CompY, col, 4'd15)][k%4];
+      line_wdata_y[k] = bank_rd_data[CompY][FieldBottom][4*word_count[1:0]+k/4][k%4];
       for (int c = 0; c < 2; c++) begin
-        line_wdata_c[c][k] = map[FinalMap][unit_addr(comp_e'(c+1), ccol, 4'd7)][k%4];
+        line_wdata_c[c][k] = bank_rd_data[c+1][FieldBottom][4*word_count[0]+k/4][k%4];
       end
     end
   end
@@ -277,27 +315,19 @@ module tpz_tree_edge
       corner_next[1] <= line_rdata_c[0][WordSamples-1];
       corner_next[2] <= line_rdata_c[1][WordSamples-1];
     end
-    if (store_start) begin
+    if (store_read) begin
       for (int y = 0; y < CtuSize; y++) begin
-        left_y[y] <= map[FinalMap][unit_addr(CompY, 4'd15, 4'(y/4))][4+y%4];
+        left_y[y] <= bank_rd_data[CompY][FieldRight][y/4][y%4];
       end
       for (int c = 0; c < 2; c++) begin
         for (int y = 0; y < CtuSize / 2; y++) begin
-          left_c[c][y] <= map[FinalMap][unit_addr(comp_e'(c+1), 4'd7, 4'(y/4))][4+y%4];
+          left_c[c][y] <= bank_rd_data[c+1][FieldRight][y/4][y%4];
         end
       end
     end
   end
 
-  // Source of one neighbour unit
-  typedef struct packed {
-    logic line;
-    logic [MapW-1:0] map_sel;
-    logic [FsAddrW-1:0] addr;
-    logic [4:0] pos;
-    logic ok;
-  } unit_ref_t;
-
+  // Request decode
   typedef enum logic [1:0] {
     CornerSaved,
     CornerLeft,
@@ -311,12 +341,14 @@ module tpz_tree_edge
   logic [5:0] rows4;
   logic [7:0] cur_z;
   logic [2:0][3:0] cu;
+  logic corner_in_map;
 
   assign chroma = ref_comp != CompY;
   assign plane_units = chroma ? 5'd8 : 5'd16;
   assign cols4 = chroma ? chroma_cols4 : luma_cols4;
   assign rows4 = chroma ? chroma_rows4 : luma_rows4;
   assign cur_z = zscan(ref_x4, ref_y4);
+  assign corner_in_map = ref_x4 != 4'd0 && ref_y4 != 4'd0;
 
   function automatic logic [2:0][3:0] cu_region(input comp_e comp, input logic [3:0] x4,
                                                 input logic [3:0] y4, input logic [2:0] log2);
@@ -336,44 +368,77 @@ module tpz_tree_edge
     return MapW'(FinalMap);
   endfunction
 
-  // Gather stage: source, address and availability of every unit
+  // Gather addresses. Bank k of the bottom rows reads the above unit in its
+  // column, and bank k of the right columns the left unit in its row. The
+  // corner unit shares a bank with the last unit of a 16-unit run (8 in
+  // chroma), which then lies past the plane and is never available, so the
+  // corner takes that bank.
+  logic [1:0][LumaBanks-1:0][BankAddrW-1:0] gather_addr;
+
+  always_comb begin
+    for (int k = 0; k < LumaBanks; k++) begin
+      logic signed [5:0] ux;
+      logic signed [5:0] uy;
+
+      ux = $signed({2'b00, ref_x4}) + $signed({2'b00, bank_offset(4'(k), ref_x4, chroma)});
+      uy = $signed({2'b00, ref_y4}) - 6'sd1;
+      if (corner_in_map && bank_offset(4'(k), ref_x4 - 4'd1, chroma) == 4'd0) begin
+        ux = $signed({2'b00, ref_x4}) - 6'sd1;
+      end
+      gather_addr[FieldBottom][k] = {map_of(ux, uy), 4'(uy)};
+
+      ux = $signed({2'b00, ref_x4}) - 6'sd1;
+      uy = $signed({2'b00, ref_y4}) + $signed({2'b00, bank_offset(4'(k), ref_y4, chroma)});
+      if (corner_in_map && bank_offset(4'(k), ref_y4 - 4'd1, chroma) == 4'd0) begin
+        uy = $signed({2'b00, ref_y4}) - 6'sd1;
+      end
+      gather_addr[FieldRight][k] = {map_of(ux, uy), 4'(ux)};
+    end
+  end
+
+  // Gather stage: availability and line positions of every unit
+  typedef struct packed {
+    logic line;
+    logic [4:0] pos;
+    logic ok;
+  } unit_ref_t;
+
+  comp_e gather_comp;
   logic gather_chroma;
   logic gather_cr;
+  logic [3:0] gather_x4;
+  logic [3:0] gather_y4;
   logic [2:0] gather_log2;
-  comp_e gather_comp;
   unit_ref_t [15:0] gather_left;
   unit_ref_t [15:0] gather_above;
   corner_e gather_corner_kind;
-  logic [MapW-1:0] gather_corner_sel;
-  logic [FsAddrW-1:0] gather_corner_addr;
+  logic [MapW-1:0] gather_corner_map;
   logic [4:0] gather_corner_pos;
   logic gather_corner_ok;
 
   always_ff @(posedge clk) begin
     if (ref_valid) begin
+      gather_comp   <= ref_comp;
       gather_chroma <= chroma;
       gather_cr     <= ref_comp == CompCr;
-      gather_comp   <= ref_comp;
+      gather_x4     <= ref_x4;
+      gather_y4     <= ref_y4;
       gather_log2   <= ref_log2;
 
       // Left column, bottom entry first
       for (int j = 0; j < 16; j++) begin
-        logic signed [5:0] ux;
         logic signed [5:0] uy;
         unit_ref_t unit;
-        ux = $signed({2'b00, ref_x4}) - 6'sd1;
         uy = $signed({2'b00, ref_y4}) + 6'(j);
         unit = '0;
         unit.pos = 5'(uy);
-        unit.addr = unit_addr(ref_comp, 4'(ux), 4'(uy));
         if (ref_x4 == 4'd0) begin
           unit.line = 1'b1;
           unit.ok = left_ctu && uy < $signed({1'b0, plane_units}) &&
               {uy[5], uy} < $signed({1'b0, rows4});
         end else begin
-          unit.map_sel = map_of(ux, uy);
           unit.ok = uy < $signed({1'b0, plane_units}) && {uy[5], uy} < $signed({1'b0, rows4}) &&
-              zscan(4'(ux), 4'(uy)) < cur_z;
+              zscan(ref_x4 - 4'd1, 4'(uy)) < cur_z;
         end
         gather_left[j] <= unit;
       end
@@ -381,20 +446,16 @@ module tpz_tree_edge
       // Above row, leftmost entry first
       for (int j = 0; j < 16; j++) begin
         logic signed [5:0] ux;
-        logic signed [5:0] uy;
         unit_ref_t unit;
         ux = $signed({2'b00, ref_x4}) + 6'(j);
-        uy = $signed({2'b00, ref_y4}) - 6'sd1;
         unit = '0;
         unit.pos = 5'(ux);
-        unit.addr = unit_addr(ref_comp, 4'(ux), 4'(uy));
         if (ref_y4 == 4'd0) begin
           unit.line = 1'b1;
           unit.ok   = above_ctu && {ux[5], ux} < $signed({1'b0, cols4});
         end else begin
-          unit.map_sel = map_of(ux, uy);
           unit.ok = ux < $signed({1'b0, plane_units}) && {ux[5], ux} < $signed({1'b0, cols4}) &&
-              zscan(4'(ux), 4'(uy)) < cur_z;
+              zscan(4'(ux), ref_y4 - 4'd1) < cur_z;
         end
         gather_above[j] <= unit;
       end
@@ -405,9 +466,8 @@ module tpz_tree_edge
         logic signed [5:0] uy;
         ux = $signed({2'b00, ref_x4}) - 6'sd1;
         uy = $signed({2'b00, ref_y4}) - 6'sd1;
-        gather_corner_sel  <= map_of(ux, uy);
-        gather_corner_addr <= unit_addr(ref_comp, 4'(ux), 4'(uy));
-        gather_corner_pos  <= ref_x4 == 4'd0 ? 5'(uy) : 5'(ux);
+        gather_corner_map <= map_of(ux, uy);
+        gather_corner_pos <= ref_x4 == 4'd0 ? 5'(uy) : 5'(ux);
         if (ref_x4 == 4'd0 && ref_y4 == 4'd0) begin
           gather_corner_ok   <= left_ctu && above_ctu;
           gather_corner_kind <= CornerSaved;
@@ -425,7 +485,151 @@ module tpz_tree_edge
     end
   end
 
+  // Corner freshness. A block or copy writes the bottom field of its bottom
+  // row and the right field of its right column, so the bottom-right sample
+  // of a unit is current in only one of the two fields. This bit is set when
+  // the bottom field was written last.
+  logic [NumMaps-1:0][15:0][15:0] fresh_y;
+  logic [1:0][NumMaps-1:0][7:0][7:0] fresh_c;
+
+  // Boundary writes of each component, from a copy or from a block's edges
+  logic [NumComps-1:0] write_copy;
+  logic [NumComps-1:0] write_valid;
+  logic [NumComps-1:0][MapW-1:0] write_map;
+  logic [NumComps-1:0][3:0] write_x4;
+  logic [NumComps-1:0][3:0] write_y4;
+  logic [NumComps-1:0][4:0] write_span;
+
+  always_comb begin
+    for (int c = 0; c < NumComps; c++) begin
+      write_copy[c] = copy_valid && copy_comp == comp_e'(c);
+      write_valid[c] = write_copy[c] || edge_valid && edge_comp == comp_e'(c);
+      write_map[c] = write_copy[c] ? copy_to : edge_map;
+      write_x4[c] = write_copy[c] ? copy_x4 : edge_x4;
+      write_y4[c] = write_copy[c] ? copy_y4 : edge_y4;
+      write_span[c] = span_of(write_copy[c] ? copy_log2 : edge_log2);
+    end
+  end
+
+  typedef struct packed {
+    logic write;
+    logic bottom;
+  } fresh_update_t;
+
+  function automatic fresh_update_t fresh_update(input int c, input logic [MapW-1:0] map,
+                                                 input int x, input int y);
+    int first_x;
+    int first_y;
+    int last_x;
+    int last_y;
+    fresh_update_t update;
+    first_x = int'(write_x4[c]);
+    first_y = int'(write_y4[c]);
+    last_x  = first_x + int'(write_span[c]) - 1;
+    last_y  = first_y + int'(write_span[c]) - 1;
+    update  = '0;
+    if (write_valid[c] && write_map[c] == map) begin
+      if (y == last_y && x >= first_x && x <= last_x) update = '{write: 1'b1, bottom: 1'b1};
+      else if (x == last_x && y >= first_y && y < last_y) update = '{write: 1'b1, bottom: 1'b0};
+    end
+    return update;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    for (int m = 0; m < NumMaps; m++) begin
+      for (int y = 0; y < 16; y++) begin
+        for (int x = 0; x < 16; x++) begin
+          fresh_update_t update;
+          update = fresh_update(int'(CompY), MapW'(m), x, y);
+          if (update.write) fresh_y[m][y][x] <= update.bottom;
+        end
+      end
+      for (int c = 0; c < 2; c++) begin
+        for (int y = 0; y < 8; y++) begin
+          for (int x = 0; x < 8; x++) begin
+            fresh_update_t update;
+            update = fresh_update(c + 1, MapW'(m), x, y);
+            if (update.write) fresh_c[c][m][y][x] <= update.bottom;
+          end
+        end
+      end
+    end
+  end
+
+  // Bank ports. A copy reads its source in its input cycle and writes the
+  // destination in the next, so a request in that next cycle already sees it
+  // through the bank bypass. A copy must not meet a request of its component
+  // in one cycle, because both need the read ports.
+  logic [4:0] copy_span_in;
+
+  assign copy_span_in = span_of(copy_log2_in);
+
+  always_comb begin
+    for (int c = 0; c < NumComps; c++) begin
+      for (int f = 0; f < 2; f++) begin
+        for (int k = 0; k < LumaBanks; k++) begin
+          logic [3:0] copy_start;
+          logic [3:0] copy_across;
+          logic [3:0] copy_line;
+          logic [3:0] write_start;
+          logic [3:0] write_across;
+          logic [3:0] write_line;
+          logic [3:0] offset;
+
+          // Read
+          copy_start  = f == FieldBottom ? copy_x4_in : copy_y4_in;
+          copy_across = f == FieldBottom ? copy_y4_in : copy_x4_in;
+          copy_line   = 4'({1'b0, copy_across} + copy_span_in - 5'd1);
+          if (copy_valid_in && copy_comp_in == comp_e'(c)) begin
+            bank_rd_en[c][f][k]   = {1'b0, bank_offset(4'(k), copy_start, c != 0)} < copy_span_in;
+            bank_rd_addr[c][f][k] = {copy_from_in, copy_line};
+          end else if (store_start) begin
+            bank_rd_en[c][f][k]   = 1'b1;
+            bank_rd_addr[c][f][k] = {MapW'(FinalMap), c == 0 ? 4'd15 : 4'd7};
+          end else begin
+            bank_rd_en[c][f][k]   = ref_valid && ref_comp == comp_e'(c);
+            bank_rd_addr[c][f][k] = gather_addr[f][k];
+          end
+
+          // Write
+          write_start = f == FieldBottom ? write_x4[c] : write_y4[c];
+          write_across = f == FieldBottom ? write_y4[c] : write_x4[c];
+          write_line = 4'({1'b0, write_across} + write_span[c] - 5'd1);
+          offset = bank_offset(4'(k), write_start, c != 0);
+          bank_wr_en[c][f][k] = write_valid[c] && {1'b0, offset} < write_span[c];
+          bank_wr_addr[c][f][k] = {write_map[c], write_line};
+          if (write_copy[c]) begin
+            bank_wr_data[c][f][k] = bank_rd_data[c][f][k];
+          end else if (f == FieldBottom) begin
+            bank_wr_data[c][f][k] = edge_bottom[4*offset[2:0]+:4];
+          end else begin
+            bank_wr_data[c][f][k] = edge_right[4*offset[2:0]+:4];
+          end
+        end
+      end
+    end
+  end
+
   // Read stage: samples of every unit, placed by block size
+  field_t [LumaBanks-1:0] view_bottom;
+  field_t [LumaBanks-1:0] view_right;
+  logic corner_fresh;
+
+  assign view_bottom = bank_rd_data[gather_comp][FieldBottom];
+  assign view_right  = bank_rd_data[gather_comp][FieldRight];
+
+  always_comb begin
+    logic [3:0] cx;
+    logic [3:0] cy;
+    cx = gather_x4 - 4'd1;
+    cy = gather_y4 - 4'd1;
+    case (gather_comp)
+      CompCb:  corner_fresh = fresh_c[0][gather_corner_map][cy[2:0]][cx[2:0]];
+      CompCr:  corner_fresh = fresh_c[1][gather_corner_map][cy[2:0]][cx[2:0]];
+      default: corner_fresh = fresh_y[gather_corner_map][cy][cx];
+    endcase
+  end
+
   always_comb begin
     logic [4:0] side_units;
     side_units  = 5'd2 << (gather_log2 - 3'd2);
@@ -433,30 +637,30 @@ module tpz_tree_edge
     ref_avail   = '0;
 
     for (int j = 0; j < 16; j++) begin
-      unit_t value;
+      field_t value;
       logic [4:0] pos;
       pos   = gather_left[j].pos;
-      value = map[gather_left[j].map_sel][gather_left[j].addr];
+      value = view_right[gather_y4+4'(j)];
       if (gather_left[j].line) begin
         for (int s = 0; s < 4; s++) begin
-          value[4+s] = gather_chroma ? left_c[gather_cr][5'(4*pos+5'(s))] : left_y[6'(4*pos+6'(s))];
+          value[s] = gather_chroma ? left_c[gather_cr][5'(4*pos+5'(s))] : left_y[6'(4*pos+6'(s))];
         end
       end
       if (5'(j) < side_units) begin
         for (int s = 0; s < 4; s++) begin
           int index;
           index = int'(side_units) * 4 - 1 - (4 * j + s);
-          ref_samples[index] = value[4+s];
+          ref_samples[index] = value[s];
           ref_avail[index] = gather_left[j].ok;
         end
       end
     end
 
     for (int j = 0; j < 16; j++) begin
-      unit_t value;
+      field_t value;
       logic [4:0] pos;
       pos   = gather_above[j].pos;
-      value = map[gather_above[j].map_sel][gather_above[j].addr];
+      value = view_bottom[gather_x4+4'(j)];
       if (gather_above[j].line) begin
         for (int s = 0; s < 4; s++) begin
           value[s] = gather_chroma ? above_c[gather_cr][6'(4*pos+6'(s))] : above_y[7'(4*pos+7'(s))];
@@ -482,53 +686,11 @@ module tpz_tree_edge
         value = gather_chroma ? left_c[gather_cr][5'(4*pos+5'd3)] : left_y[6'(4*pos+6'd3)];
         CornerAbove:
         value = gather_chroma ? above_c[gather_cr][6'(4*pos+6'd3)] : above_y[7'(4*pos+7'd3)];
-        default: value = map[gather_corner_sel][gather_corner_addr][7];
+        default:
+        value = corner_fresh ? view_bottom[gather_x4-4'd1][3] : view_right[gather_y4-4'd1][3];
       endcase
       ref_samples[int'(side_units)*4] = value;
       ref_avail[int'(side_units)*4]   = gather_corner_ok;
-    end
-  end
-
-  // Map writes: block edges into a slot map and a region copy between maps.
-  // The two may come in one cycle only for different components. The
-  // bottom-right sample of a unit is kept in both fields, because the
-  // above-left corner of a block can sit on the bottom row of its own block
-  // or on the right column, and we read it from the right column.
-  always_ff @(posedge clk) begin
-    if (copy_valid) begin
-      for (int a = 0; a < FsWords; a++) begin
-        comp_e comp;
-        logic [3:0] ux;
-        logic [3:0] uy;
-        comp = a < FsCbBase ? CompY : (a < FsCrBase ? CompCb : CompCr);
-        ux   = a < FsCbBase ? 4'(a % 16) : 4'((a - FsCbBase) % 8);
-        uy   = a < FsCbBase ? 4'(a / 16) : 4'(((a - FsCbBase) % 64) / 8);
-        if (comp == copy_comp && in_region(
-                {2'b00, ux}, {2'b00, uy}, copy_x4, copy_y4, copy_log2
-            )) begin
-          map[copy_to][a] <= map[copy_from][a];
-        end
-      end
-    end
-    if (edge_valid) begin
-      logic [3:0] span;
-      logic [3:0] last;
-      span = 4'd1 << (edge_log2 - 3'd2);
-      last = span - 4'd1;
-      for (int k = 0; k < 8; k++) begin
-        if (4'(k) < span) begin
-          for (int s = 0; s < 4; s++) begin
-            map[edge_map][unit_addr(
-                edge_comp, edge_x4+4'(k), edge_y4+last
-            )][s] <= edge_bottom[4*k+s];
-            map[edge_map][unit_addr(
-                edge_comp, edge_x4+last, edge_y4+4'(k)
-            )][4+s] <= edge_right[4*k+s];
-          end
-          map[edge_map][unit_addr(edge_comp, edge_x4+4'(k), edge_y4+last)][7] <= edge_bottom[4*k+3];
-          map[edge_map][unit_addr(edge_comp, edge_x4+last, edge_y4+4'(k))][3] <= edge_right[4*k+3];
-        end
-      end
     end
   end
 

@@ -330,23 +330,76 @@ guard flags are those of the pre-order walk in the specification. The children
 are decided first and committed to the final store. The CU's unsplit
 hypotheses are then coded in the lanes' scratch buffers, and if the unsplit
 side wins the split decision, its winner is committed over the children and
-its decision list entries replace theirs.
+its decision list entries replace theirs. A CU that explores no split is kept
+as soon as its hypotheses are decided, without waiting for J.
+
+CTU start and end
+~~~~~~~~~~~~~~~~~
+
+tpz_tree takes the next CTU from tpz_rmd as soon as the current one has
+started, and sends its descriptor to tpz_rdo at once. tpz_rdo fills
+the cache half of that CTU while the lanes still run the current CTU's jobs,
+so no lane waits for a fill. The k-th descriptor fills half ``k mod 2``, and
+every job carries the half of its own CTU in ``ctu``. The taken CTU starts
+(settings latched, above line loaded) once the current CTU has drained and
+its final store half is free. At most one CTU waits in this way, so tpz_rmd
+may hold both candidate store halves.
+
+Hypotheses
+~~~~~~~~~~
 
 A hypothesis is coded in steps. A step issues every independent job it can
 and compares J in rank order, taking each entry as soon as the results of its
-slot are back. For a 2Nx2N CU the first step carries every luma candidate of
-the first block of size ``L`` and the first sub-block of the transform split
-trial, and each later sub-block goes out as soon as the result before it
-returns. The chroma candidates go in two groups, four candidates and then the
-last one, each candidate with its Cb and Cr blocks on one lane. At 8x8 the
-2Nx2N chroma runs in its own unit (``tpz_tree_chroma``) beside the NxN PUs,
-which take one step each with both candidates side by side. The decision list
-is written while the copies and commits run.
+slot are back. No step waits for jobs that its decision does not need.
+
+* 2Nx2N luma (``tpz_tree_luma``). The first step carries every luma candidate
+  of the first block of size ``L`` and the first sub-block of the transform
+  split trial. Each later sub-block goes out as soon as the result before it
+  returns, and the next block starts once the luma results of this block are
+  back.
+* 2Nx2N chroma (``tpz_tree_chroma``). The candidates go in two groups, four
+  candidates and then the last one, each candidate with its Cb and Cr blocks
+  on one lane. The next chroma block of a group waits only for the group's own
+  results. The chroma needs the luma winner's mode and, above 8x8, its split.
+  Where the blocks do not depend on the split (8x8 CUs, 16x16 CUs without the
+  split trial, and any CU with one candidate and no trial), we start the
+  chroma with the luma in the first candidate's mode. If another candidate
+  wins, the chroma runs again in the winner's mode once the first run is
+  done, and the first run's results are dropped. 32x32 and 64x64 CUs with
+  more than one candidate wait for the winner, because their chroma would
+  hold up the luma candidates in the lanes.
+* NxN (``tpz_tree_nxn``). The PUs take one step each, with both candidates
+  side by side. The 2Nx2N chroma runs beside them. The NxN chroma needs only
+  the mode of PU 0 and the references outside the CU, so it starts as soon as
+  PU 0 is decided and the 2Nx2N chroma is done, and runs beside PUs 1 to 3.
+  When PU 0 takes the 2Nx2N luma mode, the NxN chroma would code the same
+  4x4 blocks in the same modes, so it takes the 2Nx2N chroma result as it is.
+
+For an 8x8 CU with both hypotheses the order is therefore:
+
+==========================  ==========================================
+Work                        Starts after
+==========================  ==========================================
+2Nx2N luma, 3 candidates    CU entry
+2Nx2N chroma                CU entry, again after the luma winner if
+                            the first candidate loses
+PU 0                        2Nx2N luma winner
+PU 1, 2 and 3               PU before it
+NxN chroma                  PU 0 and the 2Nx2N chroma
+2Nx2N against NxN           PU 3 and the NxN chroma
+==========================  ==========================================
+
+The NxN PUs cannot start beside the 2Nx2N luma, because three 2Nx2N
+candidates (the default ``RDO_COUNT[3]``) leave only one free slot.
 
 J is computed in a pipeline (``tpz_tree_rdcost``). The 28x24 product of lambda
 and rate is built from four 14x12 partial products, and the ``>> 12`` applies
 to the lowest one alone, because the other three are multiples of 2^12. A
-fourth stage compares.
+fourth stage compares. The luma, NxN and chroma units and the comparison of
+the two hypotheses each have a comparator of their own.
+
+Scratch slots
+~~~~~~~~~~~~~
 
 Every job writes one of four scratch slots, a slot being one buffer of one
 lane (lane = bit 0, buffer = bit 1). The slots are given out so that a winner
@@ -365,10 +418,26 @@ chroma candidates            every slot but the current best and
 ===========================  =====================================
 
 Luma and chroma words sit at different addresses, so a slot can hold the luma
-of one hypothesis and the chroma of another. A job waits while a commit of its
-lane that reads its words is queued or running, and a commit waits while a
-commit of the other lane that writes its words is running. Commits keep
-program order in one queue.
+of one hypothesis and the chroma of another. This is what lets the NxN chroma
+run beside the NxN PUs. A job waits while a commit of its lane that reads its
+words is queued or running, and a commit waits while a commit of the other
+lane that writes its words is running. Commits keep program order in one
+queue.
+
+Finalize
+~~~~~~~~
+
+When a CU is kept, ``tpz_tree_fin`` latches the winner and the CU, copies the
+winner's edges into the final map and its modes into the mode map, queues its
+commits beside the copies and writes its decision list entries. The
+evaluation takes the next CU as soon as the commits are queued, because from
+then on the commit queue protects the scratch words. The walk goes on while
+the list is written. A CU entered in that time takes its list address when
+the list is done, and the next finalize and the end of the CTU wait for it.
+The walk reads a CU's first candidate entry in the cycle it enters the CU.
+
+References
+~~~~~~~~~~
 
 References come from edge maps. Each map keeps the bottom row and right column
 of every 4x4 unit of the CTU, and there is one final map and one map per slot.
@@ -446,6 +515,33 @@ declare 128 words so that each bank takes one regfile macro, because a bank of
 
 The final store sets its bank bit with every lane write, so the last commit of
 a word decides which bank tpz_out reads.
+
+Cycles
+~~~~~~
+
+The CTU period on the 256x128 noise picture at QP 22 and 10 bits, with the
+default settings, is measured by ``cycles_noise_depth34``, ``23`` and ``12``.
+The real cycles are those that ``tpz_tree_chk`` counts from the first job of a
+CTU to its last result, and every CTU of these pictures reaches both guard
+levels.
+
+===========  ============  =======  =====================
+Depth range  Period        Nominal  Real / nominal, max
+===========  ============  =======  =====================
+{3,4}        6,856         4,633    1.52
+{2,3}        7,278         3,764    1.97
+{1,2}        5,834         3,202    1.85
+===========  ============  =======  =====================
+
+The real cycles are above the nominal count, so its check (``NominalCheck``)
+stays off. Two things keep them there. Without the 4x4 loop jobs every
+dependent job still waits for the decision before it, so an NxN PU takes about
+22 cycles against the 9 of ``c(2)``. A dependent job also pays our issue path
+and ``LaneFirstBeat`` on top of the lane latency. A result taken in cycle
+``t`` has its edges in the maps for a request in ``t + 2``, and the gather,
+the queue and the lane register put the job on the lane in ``t + 5``, with its
+first beat 4 cycles later. A chain of 8x8 blocks therefore takes 37 cycles per
+block against the 30 of ``c(3)``.
 
 Rate tables and configuration
 -----------------------------

@@ -181,6 +181,11 @@ module tpz_rdo_chk
   logic  held;
   slot_t held_slot;
 
+  logic fill_half;
+  always_ff @(posedge clk) begin
+    if (!rst_n) fill_half <= 1'b1;
+    else if (ctu_take) fill_half <= !fill_half;
+  end
   always_ff @(posedge clk) begin
     if (!rst_n) held <= 1'b0;
     else if (ctu_take) held <= 1'b1;
@@ -196,7 +201,7 @@ module tpz_rdo_chk
   a_read_range: assert property (@(posedge clk) disable iff (!rst_n)
       src_en |-> src_addr < SrcAddrW'(SrcWords));
   a_no_job_in_fill: assert property (@(posedge clk) disable iff (!rst_n)
-      |job_take |-> !held || release_valid);
+      (job_take[0] && job[0].ctu == fill_half) || (job_take[1] && job[1].ctu == fill_half) |-> !held || release_valid);
   // verilog_format: on
 
 endmodule

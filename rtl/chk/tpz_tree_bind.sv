@@ -1,6 +1,8 @@
 // Checker of tpz_tree
-// The nominal check is off. Most steps of a CU still wait for the step before,
-// so real cycles exceed the nominal count of the architecture.
+// The nominal check is off. Without the 4x4 loop jobs every dependent job
+// still waits for the decision before it, and it pays the lane's first-beat
+// delay and our issue path on top of the chain cost, so real cycles exceed the
+// nominal count.
 bind tpz_tree tpz_tree_chk #(
     .NominalCheck(1'b0)
 ) u_tree_chk (
@@ -36,6 +38,7 @@ bind tpz_tree tpz_tree_chk #(
     .dl_wr_half      (cur_half),
     .cur_half        (cur_half),
     .rdo_sent        (rdo_sent),
+    .ctu_start       (start),
     .staged_count    (u_lanes.staged_count),
     .gather_valid    (u_lanes.gather_valid),
     .stage_move      (u_lanes.stage_move),

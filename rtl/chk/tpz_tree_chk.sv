@@ -48,6 +48,7 @@ module tpz_tree_chk
     input logic         dl_wr_half,
     input logic         cur_half,
     input logic         rdo_sent,
+    input logic         ctu_start,
     input logic  [ 1:0] staged_count,
     input logic         gather_valid,
     input logic         stage_move,
@@ -128,7 +129,7 @@ module tpz_tree_chk
     assert property (!(commit_done[l] && open_commits[l] == '0));
   end
 
-  // Candidate half released once per CTU
+  // Candidate half released once per CTU, with at most the next CTU taken ahead
   logic [15:0] taken;
   logic [15:0] released;
 
@@ -145,7 +146,7 @@ module tpz_tree_chk
   a_release_once :
   assert property (!(cand_release && released == taken));
   a_release_before_next :
-  assert property (!(ctu_in_valid && ctu_in_ready && released != taken));
+  assert property (!(ctu_in_valid && ctu_in_ready && taken - released > 16'd1));
   a_read_while_held :
   assert property (!(cand_en && released == taken));
 
@@ -181,7 +182,8 @@ module tpz_tree_chk
   end
 
   // Real cycles from the first job of a CTU to its last result, against the
-  // nominal count that comes with the CTU
+  // nominal count that comes with the CTU. The next CTU is taken while this
+  // one runs, so the count restarts at the CTU start.
   logic counting;
   logic [31:0] elapsed;
   logic [31:0] real_cycles;
@@ -192,7 +194,7 @@ module tpz_tree_chk
       elapsed     <= '0;
       real_cycles <= '0;
     end else begin
-      if (ctu_in_valid && ctu_in_ready) begin
+      if (ctu_start) begin
         counting    <= 1'b0;
         real_cycles <= '0;
       end else if (!counting && (job_valid & job_ready) != '0) begin

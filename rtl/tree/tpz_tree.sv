@@ -1,8 +1,10 @@
 // Encoder control of one CTU at a time: search, job issue, final store.
-// A CTU is taken when its final store half is free. We send its descriptor to
-// tpz_rdo, load the above line, walk the CU quadtree and evaluate every
-// hypothesis on the two lanes. Once the last commit has landed and the edges
-// are written back, the CTU goes to tpz_out with its half and statistics.
+// The next CTU is taken as soon as the current one is running, and its
+// descriptor goes to tpz_rdo at once, so the cache fill overlaps the current
+// jobs. A CTU starts when its final store half is free. We then load the above
+// line, walk the CU quadtree and evaluate every hypothesis on the two lanes.
+// Once the last commit has landed and the edges are written back, the CTU
+// goes to tpz_out with its half and statistics.
 module tpz_tree
   import tpz_pkg::*;
   import tpz_tree_pkg::*;
@@ -66,12 +68,21 @@ module tpz_tree
   logic walk_done;
   logic walk_running;
   logic take;
+  logic start;
   logic rdo_sent;
   logic lanes_idle;
   logic commits_idle;
 
-  assign take = rst_n && state == StIdle && ctu_in.valid && !half_busy[next_half] && !edge_busy;
+  // CTU taken ahead of its start
+  logic rdo_valid;
+  logic pend_valid;
+  ctu_desc_t pend_desc;
+  logic pend_cand_half;
+  logic pend_sent;
+
+  assign take = rst_n && ctu_in.valid && !pend_valid && !rdo_valid;
   assign ctu_in.ready = take;
+  assign start = state == StIdle && pend_valid && !half_busy[next_half] && !edge_busy;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -79,7 +90,7 @@ module tpz_tree
       walk_running <= 1'b0;
     end else begin
       case (state)
-        StIdle:  if (take) state <= StSetup;
+        StIdle:  if (start) state <= StSetup;
         StSetup: state <= StLoad;
         StLoad: begin
           if (!edge_busy && rdo_sent) begin
@@ -100,29 +111,46 @@ module tpz_tree
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      pend_valid <= 1'b0;
+    end else if (take) begin
+      pend_valid <= 1'b1;
+    end else if (start) begin
+      pend_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take) begin
+      pend_desc      <= ctu_in.desc;
+      pend_cand_half <= ctu_in.cand_half;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
       desc_q      <= '0;
       cand_half_q <= 1'b0;
       cur_half    <= 1'b0;
       next_half   <= 1'b0;
-    end else if (take) begin
-      desc_q      <= ctu_in.desc;
-      cand_half_q <= ctu_in.cand_half;
+    end else if (start) begin
+      desc_q      <= pend_desc;
+      cand_half_q <= pend_cand_half;
       cur_half    <= next_half;
       next_half   <= !next_half;
     end
   end
 
-  // Settings are latched with the CTU, the rate tables among them
+  // Settings are latched at the CTU start, the rate tables among them
   tag_t tag_in;
   logic bank_in;
   logic [LambdaRdoW-1:0] lambda_in;
 
-  assign tag_in = ctu_in.desc.tag;
+  assign tag_in = pend_desc.tag;
   assign bank_in = cfg.ring[tag_in].bank;
-  assign lambda_in = cfg.tables[bank_in].lambda_rdo[ctu_in.desc.qp];
+  assign lambda_in = cfg.tables[bank_in].lambda_rdo[pend_desc.qp];
 
   always_ff @(posedge clk) begin
-    if (take) begin
+    if (start) begin
       width_q <= cfg.ring[tag_in].width[WidthW-1:2];
       height_q <= cfg.ring[tag_in].height[HeightW-1:2];
       bit_depth_10_q <= cfg.ring[tag_in].bit_depth_10;
@@ -159,30 +187,48 @@ module tpz_tree
     end
   end
 
-  // Descriptor to tpz_rdo ahead of the jobs; the k-th start fills cache half k mod 2
-  logic rdo_valid;
+  // Descriptor to tpz_rdo as soon as the CTU is taken. The k-th start fills
+  // cache half k mod 2, and the jobs of a CTU carry its half.
+  logic pend_rdo_half;
   logic rdo_half;
+  logic rdo_accept;
 
   assign rdo_ctu.valid = rdo_valid;
-  assign rdo_ctu.desc  = desc_q;
+  assign rdo_ctu.desc = pend_desc;
+  assign rdo_accept = rdo_valid && rdo_ctu.ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      rdo_valid <= 1'b0;
-      rdo_sent  <= 1'b0;
-      rdo_half  <= 1'b1;
+      rdo_valid     <= 1'b0;
+      pend_sent     <= 1'b0;
+      pend_rdo_half <= 1'b1;
     end else if (take) begin
-      rdo_valid <= 1'b1;
-      rdo_sent  <= 1'b0;
-      rdo_half  <= !rdo_half;
-    end else if (rdo_valid && rdo_ctu.ready) begin
+      rdo_valid     <= 1'b1;
+      pend_sent     <= 1'b0;
+      pend_rdo_half <= !pend_rdo_half;
+    end else if (rdo_accept) begin
       rdo_valid <= 1'b0;
-      rdo_sent  <= 1'b1;
+      pend_sent <= 1'b1;
+    end
+  end
+
+  // The pending descriptor may still be on its way to tpz_rdo when its CTU starts
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rdo_sent <= 1'b0;
+      rdo_half <= 1'b0;
+    end else if (start) begin
+      rdo_sent <= pend_sent || rdo_accept;
+      rdo_half <= pend_rdo_half;
+    end else if (rdo_accept && !pend_valid) begin
+      rdo_sent <= 1'b1;
     end
   end
 
   // Walk
   logic eval_start;
+  logic eval_ready;
+  logic fin_busy;
   logic [3:0] eval_x4;
   logic [3:0] eval_y4;
   logic [2:0] eval_log2;
@@ -225,6 +271,7 @@ module tpz_tree
       .split_cost1    (cost_q[CostSplitCu1]),
       .cand_rd        (cand_rd),
       .eval_start     (eval_start),
+      .eval_ready     (eval_ready),
       .eval_x4        (eval_x4),
       .eval_y4        (eval_y4),
       .eval_log2      (eval_log2),
@@ -238,6 +285,7 @@ module tpz_tree
       .hyp_dist       (hyp_dist),
       .hyp_rate       (hyp_rate),
       .fin_start      (fin_start),
+      .fin_busy       (fin_busy),
       .fin_dl_addr    (fin_dl_addr),
       .fin_split_count(fin_split_count),
       .fin_split_bits (fin_split_bits),
@@ -287,6 +335,7 @@ module tpz_tree
       .cost            (cost_q),
       .fs_half         (cur_half),
       .start           (eval_start),
+      .ready           (eval_ready),
       .cu_x4           (eval_x4),
       .cu_y4           (eval_y4),
       .cu_log2         (eval_log2),
@@ -303,12 +352,12 @@ module tpz_tree
       .fin_dl_addr     (fin_dl_addr),
       .fin_split_count (fin_split_count),
       .fin_split_bits  (fin_split_bits),
+      .fin_busy        (fin_busy),
       .fin_done        (fin_done),
       .fin_dl_next     (fin_dl_next),
       .req_valid       (req_valid),
       .req             (req),
       .req_ready       (req_ready),
-      .lanes_idle      (lanes_idle),
       .done_valid      (done_valid),
       .done            (done),
       .copy_valid      (copy_valid),
@@ -474,7 +523,7 @@ module tpz_tree
       release_half <= 1'b0;
     end else begin
       for (int h = 0; h < 2; h++) begin
-        if (take && next_half == (h != 0)) half_busy[h] <= 1'b1;
+        if (start && next_half == (h != 0)) half_busy[h] <= 1'b1;
         else if (fs_rd.release_valid && release_half == (h != 0)) half_busy[h] <= 1'b0;
       end
       if (fs_rd.release_valid) release_half <= !release_half;

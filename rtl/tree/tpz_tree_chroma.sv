@@ -2,7 +2,8 @@
 // over the scratch slots that hold neither the best one so far nor the other
 // hypothesis' chroma winner, each candidate with its Cb and Cr blocks on one
 // slot. A group's J comparison starts with its last job and takes each entry
-// as soon as that slot's jobs are back.
+// as soon as that slot's jobs are back. The blocks of a candidate follow the
+// luma transform tree and each waits only for the group's blocks before it.
 module tpz_tree_chroma
   import tpz_pkg::*;
   import tpz_tree_pkg::*;
@@ -14,32 +15,28 @@ module tpz_tree_chroma
     input logic [  CostSumW-1:0] dm_cost,
     input logic [  CostSumW-1:0] other_cost,
 
-    // Hypothesis and its chroma blocks in coding order
-    input  logic                      start,
-    input  logic                      fallback,
-    input  logic                      held_valid,
-    input  logic  [         1:0]      held_slot,
-    input  mode_t                     luma_mode,
-    input  logic  [         3:0]      cu_x4,
-    input  logic  [         3:0]      cu_y4,
-    input  logic  [         2:0]      cu_log2,
-    input  logic  [         3:0]      blocks,
-    input  logic  [        15:0][3:0] block_x4,
-    input  logic  [        15:0][3:0] block_y4,
-    input  logic  [        15:0][2:0] block_log2,
-    input  logic  [        15:0][3:0] block_idx,
-    output logic                      idle,
-    output logic                      done,
-    output logic  [         1:0]      best_slot,
-    output logic  [   DistW-1:0]      best_dist,
-    output logic  [CostSumW-1:0]      best_rate,
-    output logic  [         2:0]      best_cand,
+    // Hypothesis, with the luma split of its blocks
+    input  logic                 start,
+    input  logic                 fallback,
+    input  logic                 held_valid,
+    input  logic  [         1:0] held_slot,
+    input  mode_t                luma_mode,
+    input  logic  [         3:0] cu_x4,
+    input  logic  [         3:0] cu_y4,
+    input  logic  [         2:0] cu_log2,
+    input  logic  [         3:0] split,
+    input  logic                 nxn,
+    output logic                 idle,
+    output logic                 done,
+    output logic  [         1:0] best_slot,
+    output logic  [   DistW-1:0] best_dist,
+    output logic  [CostSumW-1:0] best_rate,
+    output logic  [         2:0] best_cand,
 
     // Jobs
     output logic req_valid,
     output req_t req,
     input  logic take,
-    input  logic lanes_idle,
 
     // Chroma accumulators of the slots
     input  logic [ScratchSlots-1:0][   DistW-1:0] acc_dist,
@@ -75,6 +72,11 @@ module tpz_tree_chroma
   endfunction
 
   state_e state;
+  logic [3:0] blocks;
+  logic [15:0][3:0] block_x4;
+  logic [15:0][3:0] block_y4;
+  logic [15:0][2:0] block_log2;
+  logic [15:0][3:0] block_idx;
   logic [2:0] next_cand;
   logic [3:0][2:0] group_cand;
   logic [3:0][1:0] group_slot;
@@ -166,6 +168,59 @@ module tpz_tree_chroma
       .done       (cmp_done)
   );
 
+  // Chroma blocks in coding order. Four 4x4 luma blocks of an 8x8 node share
+  // one 4x4 chroma block, so an 8x8 CU or NxN has one block per component.
+  task automatic build_blocks();
+    logic [3:0] cx;
+    logic [3:0] cy;
+    logic [3:0] count;
+    cx = {1'b0, cu_x4[3:1]};
+    cy = {1'b0, cu_y4[3:1]};
+    count = '0;
+    if (cu_log2 == 3'd3 || nxn) begin
+      block_x4[0]   <= cx;
+      block_y4[0]   <= cy;
+      block_log2[0] <= 3'd2;
+      block_idx[0]  <= 4'd0;
+      count = 4'd1;
+    end else begin
+      for (int b = 0; b < 4; b++) begin
+        if (b == 0 || cu_log2 == 3'd6) begin
+          logic [3:0] bx;
+          logic [3:0] by;
+          logic [2:0] blog2;
+          blog2 = cu_log2 == 3'd6 ? 3'd4 : cu_log2 - 3'd1;
+          bx = cx + ((b % 2 == 1) ? 4'd4 : 4'd0);
+          by = cy + ((b / 2 == 1) ? 4'd4 : 4'd0);
+          if (split[b]) begin
+            for (int j = 0; j < 4; j++) begin
+              logic [3:0] half;
+              half = 4'd1 << (blog2 - 3'd3);
+              block_x4[count]   <= bx + ((j % 2 == 1) ? half : 4'd0);
+              block_y4[count]   <= by + ((j / 2 == 1) ? half : 4'd0);
+              block_log2[count] <= blog2 - 3'd1;
+              block_idx[count]  <= 4'(4 * b + j);
+              count = count + 4'd1;
+            end
+          end else begin
+            block_x4[count]   <= bx;
+            block_y4[count]   <= by;
+            block_log2[count] <= blog2;
+            block_idx[count]  <= 4'(4 * b);
+            count = count + 4'd1;
+          end
+        end
+      end
+    end
+    blocks <= count;
+  endtask
+
+  // The group's chroma accumulators are its own, so no pending job means the
+  // group's blocks are all back
+  logic group_back;
+
+  assign group_back = acc_pending == '0;
+
   // Sequence
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -176,6 +231,7 @@ module tpz_tree_chroma
       case (state)
         StIdle: begin
           if (start) begin
+            build_blocks();
             next_cand <= fallback ? 3'd4 : 3'd0;
             best_valid <= 1'b0;
             state <= StGroup;
@@ -204,7 +260,7 @@ module tpz_tree_chroma
           if (last_job) state <= block + 4'd1 == blocks ? StCmp : StWait;
         end
         StWait: begin
-          if (lanes_idle) begin
+          if (group_back) begin
             block <= block + 4'd1;
             issue_index <= '0;
             state <= StIssue;

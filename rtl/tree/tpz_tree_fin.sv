@@ -1,7 +1,9 @@
 // Finalize of a kept CU: its edges go into the final map and its modes into
 // the mode map, its winner is committed from the scratch slots region by
 // region, and its decision list entries are written from the CU's first slot
-// while the copies and commits go on.
+// while the copies and commits go on. Everything is latched at start, because
+// the walk moves on once the commits are queued and the list is still being
+// written.
 module tpz_tree_fin
   import tpz_pkg::*;
   import tpz_tree_pkg::*;
@@ -12,22 +14,37 @@ module tpz_tree_fin
     input logic               start,
     // The cost fields of the hypothesis are the walk's, not needed here
     /* verilator lint_off UNUSEDSIGNAL */
-    input hyp_t               hyp,
+    input hyp_t               hyp_in,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic [        3:0] cu_x4,
-    input logic [        3:0] cu_y4,
-    input logic [        2:0] cu_log2,
+    input logic [        3:0] cu_x4_in,
+    input logic [        3:0] cu_y4_in,
+    input logic [        2:0] cu_log2_in,
     input logic               fs_half,
     input logic [DlAddrW-1:0] dl_addr,
-    input logic [        2:0] split_count,
-    input logic [        3:0] split_bits,
+    input logic [        2:0] split_count_in,
+    input logic [        3:0] split_bits_in,
 
+    output logic               busy,
+    output logic               queued,
     output logic               done,
     output logic [DlAddrW-1:0] dl_next,
 
+    // Copies of the evaluation: a chosen split trial into slot 0, a PU
+    // winner on slot b into slot a
+    input logic       split_copy,
+    input logic [3:0] split_x4,
+    input logic [3:0] split_y4,
+    input logic [2:0] split_log2,
+    input logic       nxn_copy,
+    input logic [1:0] slot_a,
+    input logic [1:0] slot_b,
+    input logic [3:0] pu_x4,
+    input logic [3:0] pu_y4,
+
     output logic             copy_valid,
-    output comp_e            copy_comp,
     output logic  [MapW-1:0] copy_from,
+    output logic  [MapW-1:0] copy_to,
+    output comp_e            copy_comp,
     output logic  [     3:0] copy_x4,
     output logic  [     3:0] copy_y4,
     output logic  [     2:0] copy_log2,
@@ -48,12 +65,19 @@ module tpz_tree_fin
 
   typedef enum logic [1:0] {
     StIdle,
-    StCopy,
-    StCommit,
+    StWork,
     StList
   } state_e;
 
   state_e state;
+  /* verilator lint_off UNUSEDSIGNAL */
+  hyp_t hyp;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [3:0] cu_x4;
+  logic [3:0] cu_y4;
+  logic [2:0] cu_log2;
+  logic [2:0] split_count;
+  logic [3:0] split_bits;
   logic list_busy;
   logic [1:0] copy_step;
   logic [2:0] commit_step;
@@ -65,10 +89,33 @@ module tpz_tree_fin
   logic [2:0] block_log2;
   logic [3:0] block_units;
 
+  always_ff @(posedge clk) begin
+    if (state == StIdle && start) begin
+      hyp         <= hyp_in;
+      cu_x4       <= cu_x4_in;
+      cu_y4       <= cu_y4_in;
+      cu_log2     <= cu_log2_in;
+      split_count <= split_count_in;
+      split_bits  <= split_bits_in;
+    end
+  end
+
+  assign busy = state != StIdle;
+  assign queued = state == StList;
+
   assign block_log2 = cu_log2 == 3'd6 ? 3'd5 : cu_log2;
   assign block_units = 4'd1 << (block_log2 - 3'd2);
   assign luma_commits = hyp.part_nxn || cu_log2 == 3'd6 ? 3'd4 : 3'd1;
   assign commits = luma_commits + 3'd2;
+
+  // Copies and commits go out side by side
+  logic copies_left;
+  logic commits_left;
+  logic commit_last;
+
+  assign copies_left  = copy_step != 2'd3;
+  assign commits_left = commit_step != commits;
+  assign commit_last  = !commits_left || commit_step + 3'd1 == commits && commit_req_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -81,18 +128,13 @@ module tpz_tree_fin
           if (start) begin
             copy_step <= '0;
             commit_step <= '0;
-            state <= StCopy;
+            state <= StWork;
           end
         end
-        StCopy: begin
-          copy_step <= copy_step + 2'd1;
-          if (copy_step == 2'd2) state <= StCommit;
-        end
-        StCommit: begin
-          if (commit_req_ready) begin
-            commit_step <= commit_step + 3'd1;
-            if (commit_step + 3'd1 == commits) state <= StList;
-          end
+        StWork: begin
+          if (copies_left) copy_step <= copy_step + 2'd1;
+          if (commits_left && commit_req_ready) commit_step <= commit_step + 3'd1;
+          if (copy_step >= 2'd2 && commit_last) state <= StList;
         end
         StList: begin
           if (!list_busy || list_last) begin
@@ -126,17 +168,37 @@ module tpz_tree_fin
     end
   end
 
-  // Edges and modes
-  assign copy_valid = state == StCopy;
-  assign copy_comp = comp_e'(copy_step);
-  assign copy_from = MapW'(copy_step == 2'd0 ? hyp.luma_slot : hyp.chroma_slot);
-  assign copy_x4 = copy_step == 2'd0 ? cu_x4 : {1'b0, cu_x4[3:1]};
-  assign copy_y4 = copy_step == 2'd0 ? cu_y4 : {1'b0, cu_y4[3:1]};
-  assign copy_log2 = copy_step == 2'd0 ? cu_log2 : cu_log2 - 3'd1;
+  // Map copies. The evaluation's copies never meet a finalize, which runs
+  // only while the evaluation waits for it.
+  always_comb begin
+    copy_valid = 1'b1;
+    copy_to = FinalMap;
+    copy_comp = CompY;
+    if (split_copy) begin
+      copy_from = MapW'(3);
+      copy_to   = MapW'(0);
+      copy_x4   = split_x4;
+      copy_y4   = split_y4;
+      copy_log2 = split_log2;
+    end else if (nxn_copy) begin
+      copy_from = MapW'(slot_b);
+      copy_to   = MapW'(slot_a);
+      copy_x4   = pu_x4;
+      copy_y4   = pu_y4;
+      copy_log2 = 3'd2;
+    end else begin
+      copy_valid = state == StWork && copies_left;
+      copy_comp = comp_e'(copy_step);
+      copy_from = MapW'(copy_step == 2'd0 ? hyp.luma_slot : hyp.chroma_slot);
+      copy_x4 = copy_step == 2'd0 ? cu_x4 : {1'b0, cu_x4[3:1]};
+      copy_y4 = copy_step == 2'd0 ? cu_y4 : {1'b0, cu_y4[3:1]};
+      copy_log2 = copy_step == 2'd0 ? cu_log2 : cu_log2 - 3'd1;
+    end
+  end
 
-  assign fill_valid = state == StCopy && copy_step == 2'd0;
-  assign fill_log2 = cu_log2;
-  assign fill_mode = hyp.mode;
+  assign fill_valid = state == StWork && copy_step == 2'd0;
+  assign fill_log2  = cu_log2;
+  assign fill_mode  = hyp.mode;
 
   // Commits: luma blocks or PUs from their slots, then Cb and Cr
   always_comb begin
@@ -166,7 +228,7 @@ module tpz_tree_fin
     commit_req_lane = slot[0];
   end
 
-  assign commit_req_valid = state == StCommit;
+  assign commit_req_valid = state == StWork && commits_left;
 
   // Decision list entries of the CU, in the order of the syntax stream
   assign dl_wr_en = list_busy;

@@ -2,7 +2,9 @@
 // On entering a CU we read the guard, its candidate entries and add its
 // nominal cost, exactly as the pre-order walk would. Its children are decided
 // first, then its unsplit hypotheses are evaluated, and the split decision
-// either keeps the children or finalizes the unsplit winner over them.
+// either keeps the children or finalizes the unsplit winner over them. The
+// walk goes on while a finalize writes its decision list, and a CU entered
+// meanwhile takes its list address when that finalize is done.
 module tpz_tree_walk
   import tpz_pkg::*;
   import tpz_tree_pkg::*;
@@ -31,6 +33,7 @@ module tpz_tree_walk
 
     // Evaluation of unsplit hypotheses
     output logic                 eval_start,
+    input  logic                 eval_ready,
     output logic  [         3:0] eval_x4,
     output logic  [         3:0] eval_y4,
     output logic  [         2:0] eval_log2,
@@ -45,6 +48,7 @@ module tpz_tree_walk
     input  logic  [CostSumW-1:0] hyp_rate,
 
     output logic               fin_start,
+    input  logic               fin_busy,
     output logic [DlAddrW-1:0] fin_dl_addr,
     output logic [        2:0] fin_split_count,
     output logic [        3:0] fin_split_bits,
@@ -67,14 +71,12 @@ module tpz_tree_walk
   typedef enum logic [3:0] {
     StIdle,
     StEnter,
-    StRead,
     StReadWait,
     StCost,
     StPost,
     StEval,
     StJudge,
     StDecide,
-    StFin,
     StReturn,
     StRelease
   } state_e;
@@ -110,10 +112,19 @@ module tpz_tree_walk
   logic [2:0] pend_count;
   logic [3:0] pend_bits;
   logic [DlAddrW-1:0] dl_ptr;
+  logic [DlAddrW-1:0] dl_now;
+  logic [NumFrames-1:0] dl_stale;
+  logic fin_open;
+  logic eval_pending;
   logic [DistW-1:0] ret_dist;
   logic [CostSumW-1:0] ret_rate;
 
   assign cur = frame[depth];
+
+  // Decision list address once the running finalize is done
+  assign fin_open = fin_start || (fin_busy && !fin_done);
+  assign dl_now = fin_done ? fin_dl_next : dl_ptr;
+  assign eval_start = eval_pending && eval_ready;
 
   // Chain cost of one dependent block
   function automatic logic [NomW-1:0] chain(input logic [2:0] log2);
@@ -145,15 +156,26 @@ module tpz_tree_walk
   assign guard_split_now = nom >= NomW'(guard_split);
   assign guard_fallback_now = nom >= NomW'(guard_fallback);
 
-  // Candidate reads: the 2Nx2N PU, then the four NxN PUs, one a cycle
+  // Hypotheses of the CU being entered. The fallback drops NxN beside 2Nx2N.
+  logic enter_2n;
+  logic enter_nxn;
+
+  assign enter_2n = enter_inside && 3'(depth) >= depth_min;
+  assign enter_nxn = enter_inside && depth == 2'd3 && depth_max == 3'd4
+      && !(guard_fallback_now && enter_2n);
+
+  // Candidate reads: the 2Nx2N PU, then the four NxN PUs, one a cycle from
+  // the entry cycle on
   logic [PuIdxW-1:0] read_pu;
   logic [2:0] fetch_index;
   logic read_en;
   logic read_last;
 
   assign read_last = read_index == (cur.has_nxn ? 3'd4 : 3'd0) || (!cur.has_2n && read_index == 3'd4);
-  assign read_en = state == StRead || (state == StReadWait && !read_last);
-  assign fetch_index = state == StReadWait ? read_index + 3'd1 : read_index;
+  assign read_en = (state == StEnter && !enter_outside && (enter_2n || enter_nxn))
+      || (state == StReadWait && !read_last);
+  assign fetch_index = state == StReadWait ? read_index + 3'd1
+      : state == StEnter ? (enter_2n ? 3'd0 : 3'd1) : read_index;
 
   always_comb begin
     logic [7:0] z;
@@ -260,12 +282,20 @@ module tpz_tree_walk
       state <= StIdle;
       depth <= '0;
       done <= 1'b0;
-      eval_start <= 1'b0;
+      eval_pending <= 1'b0;
       fin_start <= 1'b0;
+      dl_stale <= '0;
     end else begin
       done <= 1'b0;
-      eval_start <= 1'b0;
       fin_start <= 1'b0;
+      if (eval_start) eval_pending <= 1'b0;
+      if (fin_done) begin
+        dl_ptr <= fin_dl_next;
+        for (int d = 0; d < NumFrames; d++) begin
+          if (dl_stale[d]) frame[d].dl_start <= fin_dl_next;
+        end
+        dl_stale <= '0;
+      end
       case (state)
         StIdle: begin
           if (start) begin
@@ -287,38 +317,29 @@ module tpz_tree_walk
             ret_rate <= '0;
             state <= StReturn;
           end else begin
-            logic has_2n;
-            logic has_nxn;
             logic explore;
-            has_2n  = enter_inside && 3'(depth) >= depth_min;
-            has_nxn = enter_inside && depth == 2'd3 && depth_max == 3'd4;
             explore = !enter_inside || (depth != 2'd3 && 3'(depth) < depth_max);
             if (guard_split_now) split_hit <= 1'b1;
             if (guard_fallback_now) fallback_hit <= 1'b1;
-            if (guard_fallback_now && (has_2n || has_nxn)) begin
-              explore = 1'b0;
-              if (has_2n) has_nxn = 1'b0;
-            end
-            frame[depth].has_2n <= has_2n;
-            frame[depth].has_nxn <= has_nxn;
+            if (guard_fallback_now && (enter_2n || enter_nxn)) explore = 1'b0;
+            frame[depth].has_2n <= enter_2n;
+            frame[depth].has_nxn <= enter_nxn;
             frame[depth].explore <= explore;
             frame[depth].fallback <= guard_fallback_now;
-            frame[depth].tu <= tu_split && !guard_split_now && !guard_fallback_now && !has_nxn;
+            frame[depth].tu <= tu_split && !guard_split_now && !guard_fallback_now && !enter_nxn;
             frame[depth].coded <= enter_inside && depth != 2'd3;
             frame[depth].pend_count <= pend_count;
             frame[depth].pend_bits <= pend_bits;
-            frame[depth].dl_start <= dl_ptr;
+            frame[depth].dl_start <= dl_now;
+            dl_stale[depth] <= fin_open && !fin_done;
             frame[depth].split_dist <= '0;
             frame[depth].split_rate <= '0;
             frame[depth].cand <= '0;
-            read_index <= has_2n ? 3'd0 : 3'd1;
-            state <= (has_2n || has_nxn) ? StRead : StCost;
+            read_index <= enter_2n ? 3'd0 : 3'd1;
+            state <= (enter_2n || enter_nxn) ? StReadWait : StCost;
           end
         end
 
-        StRead: begin
-          state <= StReadWait;
-        end
         StReadWait: begin
           if (read_index == 3'd0) frame[depth].cand <= cand_rd.rdata;
           else nxn_cand[read_index[1:0]-2'd1] <= cand_rd.rdata;
@@ -340,14 +361,14 @@ module tpz_tree_walk
             state <= StEnter;
           end else begin
             state <= StEval;
-            eval_start <= 1'b1;
+            eval_pending <= 1'b1;
           end
         end
 
         StPost: begin
           if (hyp_any) begin
             nom <= nom + DecisionCost;
-            eval_start <= 1'b1;
+            eval_pending <= 1'b1;
             state <= StEval;
           end else begin
             ret_dist <= cur.split_dist;
@@ -356,39 +377,48 @@ module tpz_tree_walk
           end
         end
 
+        // A CU that explores no split is kept without waiting for J
         StEval: begin
-          if (eval_done) state <= StJudge;
+          if (eval_done) begin
+            if (cur.explore || fin_open) begin
+              state <= cur.explore ? StJudge : StDecide;
+            end else begin
+              ret_dist <= hyp_dist;
+              ret_rate <= hyp_rate + (cur.coded ? CostSumW'(split_cost0) : '0);
+              fin_start <= 1'b1;
+              pend_count <= '0;
+              pend_bits <= '0;
+              state <= StReturn;
+            end
+          end
         end
         StJudge: begin
           if (unsplit_valid && split_valid) state <= StDecide;
         end
         StDecide: begin
           if (keep_unsplit) begin
-            ret_dist <= hyp_dist;
-            ret_rate <= hyp_rate + (cur.coded ? CostSumW'(split_cost0) : '0);
-            fin_start <= 1'b1;
-            state <= StFin;
+            if (!fin_open) begin
+              ret_dist <= hyp_dist;
+              ret_rate <= hyp_rate + (cur.coded ? CostSumW'(split_cost0) : '0);
+              fin_start <= 1'b1;
+              pend_count <= '0;
+              pend_bits <= '0;
+              state <= StReturn;
+            end
           end else begin
             ret_dist <= cur.split_dist;
             ret_rate <= cur.split_rate + CostSumW'(split_cost1);
             state <= StReturn;
           end
         end
-        StFin: begin
-          if (fin_done) begin
-            dl_ptr <= fin_dl_next;
-            pend_count <= '0;
-            pend_bits <= '0;
-            state <= StReturn;
-          end
-        end
-
         StReturn: begin
           if (depth == 2'd0) begin
-            ctu_dist <= ret_dist;
-            ctu_rate <= ret_rate;
-            dl_count <= dl_ptr;
-            state <= StRelease;
+            if (!fin_open) begin
+              ctu_dist <= ret_dist;
+              ctu_rate <= ret_rate;
+              dl_count <= dl_now;
+              state <= StRelease;
+            end
           end else begin
             logic [1:0] parent;
             logic [3:0] half;

@@ -8,6 +8,9 @@ rtl/tree/tpz_tree_tt.sv
 rtl/tree/tpz_tree_rdcost.sv
 rtl/tree/tpz_tree_cmp.sv
 rtl/tree/tpz_tree_chroma.sv
+rtl/tree/tpz_tree_acc.sv
+rtl/tree/tpz_tree_luma.sv
+rtl/tree/tpz_tree_nxn.sv
 rtl/tree/tpz_tree_fin.sv
 rtl/tree/tpz_tree_eval.sv
 rtl/tree/tpz_tree_walk.sv

@@ -38,6 +38,7 @@ test_pictures=(
   "saddle 256x128 color=size=256x128,$saddle"
   "ripple 256x128 color=size=256x128,$ripple"
   "mandel 200x120 mandelbrot=size=200x120"
+  "mandel 256x192 mandelbrot=size=256x192:start_scale=0.03"
 )
 
 perf_pictures=(

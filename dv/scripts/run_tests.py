@@ -62,6 +62,7 @@ def run_one(test, log_dir, default_timeout):
     match = HASH_LINE.search(output)
     measures = [m.group(2) for m in MEASURE_LINE.finditer(output)]
     return {
+        "code": code,
         "measures": measures,
         "test": test,
         "passed": reason is None,
@@ -71,6 +72,12 @@ def run_one(test, log_dir, default_timeout):
         "output": output,
         "log": log_path,
     }
+
+
+# A test known to miss its cycle budget must still be bit-exact, so any other error fails it. The
+# top-level harness exits with 3 when the budgets are its only errors.
+def hides_error(result):
+    return result["test"]["known"] == "cycle-budget" and result["code"] != 3
 
 
 def main():
@@ -103,7 +110,7 @@ def main():
                 passed += 1
                 note = ", listed as a known failure" if result["test"]["known"] else ""
                 print(f"PASS {name} ({result['seconds']:.1f} s{note})", flush=True)
-            elif result["test"]["known"]:
+            elif result["test"]["known"] and not hides_error(result):
                 # A known failure stays in the list and is reported, but does not fail the run
                 known += 1
                 print(f"KNOWN FAIL {name} ({result['seconds']:.1f} s): {result['reason']}, known issue "
@@ -112,8 +119,12 @@ def main():
                 failed += 1
                 print(f"FAIL {name} ({result['seconds']:.1f} s): {result['reason']}, "
                       f"log {result['log']}", flush=True)
-                errors = [l for l in result["output"].splitlines() if l.startswith(("ERROR", "FAIL"))]
+                lines = result["output"].splitlines()
+                errors = [l for l in lines if l.startswith(("ERROR", "FAIL")) or "%Error" in l]
                 for line in errors[:8]:
+                    print(f"    {line}")
+                # A randomized test is repeated from its seed and the pictures it drew
+                for line in dict.fromkeys(l for l in lines if l.startswith("random ")):
                     print(f"    {line}")
             for line in result["measures"]:
                 print(f"    {line}", flush=True)

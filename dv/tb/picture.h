@@ -2,6 +2,7 @@
 #pragma once
 
 #include <algorithm>
+#include <cstddef>
 #include <cstdint>
 #include <cstdio>
 #include <stdexcept>
@@ -58,6 +59,30 @@ inline Picture load_picture(const std::string& path, uint32_t width, uint32_t he
       picture.cb[i] = word(luma_count + 2 * i);
       picture.cr[i] = word(luma_count + 2 * i + 1);
     }
+  }
+  return picture;
+}
+
+// Window of a larger picture, with x, y, width and height even so chroma stays aligned
+inline Picture crop_picture(const Picture& source, uint32_t x, uint32_t y, uint32_t width,
+                            uint32_t height) {
+  if (x + width > source.width || y + height > source.height || (x | y | width | height) & 1)
+    throw std::runtime_error("crop window outside the picture or not even");
+  Picture picture;
+  picture.width = width;
+  picture.height = height;
+  picture.planar8 = source.planar8;
+  for (uint32_t row = 0; row < height; ++row) {
+    auto first = source.luma.begin() + ptrdiff_t(size_t(y + row) * source.width + x);
+    picture.luma.insert(picture.luma.end(), first, first + width);
+  }
+  uint32_t source_chroma = source.chroma_width();
+  for (uint32_t row = 0; row < height / 2; ++row) {
+    size_t offset = size_t(y / 2 + row) * source_chroma + x / 2;
+    auto cb = source.cb.begin() + ptrdiff_t(offset);
+    auto cr = source.cr.begin() + ptrdiff_t(offset);
+    picture.cb.insert(picture.cb.end(), cb, cb + width / 2);
+    picture.cr.insert(picture.cr.end(), cr, cr + width / 2);
   }
   return picture;
 }

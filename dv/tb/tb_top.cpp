@@ -7,6 +7,8 @@
 #include <cstdio>
 #include <deque>
 #include <memory>
+#include <random>
+#include <stdexcept>
 #include <string>
 #include <vector>
 
@@ -35,7 +37,20 @@ struct PictureSpec {
   int id = -1;
   int after = 0;
   tb::SearchSettings search = tb::SearchSettings::reset_values();
+
+  // A window of a larger file when file_width is set
+  uint32_t file_width = 0, file_height = 0;
+  uint32_t crop_x = 0, crop_y = 0;
 };
+
+// Content for --random, one lavfi picture in both formats with the settings it pins
+struct Source {
+  std::string stem;
+  uint32_t width = 0, height = 0;
+  std::vector<std::pair<std::string, std::string>> pinned;
+};
+
+std::string describe_picture(const PictureSpec& spec);
 
 struct PictureRun {
   PictureSpec spec;
@@ -79,6 +94,13 @@ struct Options {
   double period_budget = 0;
   double ctu_budget = 0;
   int progress = 0;
+
+  // Randomized search settings
+  bool random = false;
+  uint64_t random_seed = 0;
+  int random_pictures = 3;
+  int random_ctus = 8;
+  std::vector<Source> sources;
 };
 
 constexpr uint8_t kGuardSplit = 1;
@@ -149,6 +171,7 @@ class Harness {
  public:
   Harness(const Options& options, VerilatedContext* context)
       : options_(options),
+        context_(context),
         top_(new Vtpz_top(context)),
         memory_(options.seed * 7 + 3),
         sinks_{tb::StreamSink("syntax", options.syn_stall, options.seed * 2 + 1),
@@ -189,9 +212,11 @@ class Harness {
   void finish_picture(PictureRun& run);
   void report();
   void summarize();
+  void print_drawn();
   void error(const char* format, ...) __attribute__((format(printf, 2, 3)));
 
   Options options_;
+  VerilatedContext* context_;
   std::unique_ptr<Vtpz_top> top_;
   tb::AxiMemory memory_;
   tb::StreamSink sinks_[2];
@@ -204,6 +229,7 @@ class Harness {
   int last_pushed_ = -1;
   uint64_t cycle_ = 0;
   int errors_ = 0;
+  int budget_misses_ = 0;
   int ctus_seen_ = 0;
   int second64_wins_ = 0;
   std::chrono::steady_clock::time_point start_ = std::chrono::steady_clock::now();
@@ -269,6 +295,13 @@ void Harness::tick() {
 
   top_->clk = 1;
   top_->eval();
+
+  // A failed assertion only counts here, so the run ends with its cycle and the drawn settings
+  if (context_->errorCount()) {
+    error("assertion failed in the design, see the message above");
+    print_drawn();
+    throw std::runtime_error("stopped at the first failed assertion");
+  }
 
   memory_.clock(cycle_, arvalid, araddr, arlen, arsize, arburst, arid, arcache, arprot, r_fire);
   sinks_[kSyn].clock(cycle_, syn_valid, syn_data, syn_last, syn_user);
@@ -448,7 +481,13 @@ void Harness::write_tables(int bank, const tpz::Tables& tables) {
 
 void Harness::prepare(PictureRun& run, int index) {
   const PictureSpec& spec = run.spec;
-  run.picture = tb::load_picture(spec.file, spec.width, spec.height, spec.planar8);
+  if (spec.file_width) {
+    tb::Picture whole =
+        tb::load_picture(spec.file, spec.file_width, spec.file_height, spec.planar8);
+    run.picture = tb::crop_picture(whole, spec.crop_x, spec.crop_y, spec.width, spec.height);
+  } else {
+    run.picture = tb::load_picture(spec.file, spec.width, spec.height, spec.planar8);
+  }
 
   // Each picture gets its own 40-bit window, above 4 GB to exercise the high base words
   uint64_t base = 0x1200000000ull + uint64_t(index) * 0x1000000ull + 64 * (index % 5);
@@ -783,7 +822,7 @@ void Harness::report() {
   }
 
   std::printf("picture  id      size        format   bd  qp  depth  tag  CTUs  push      done      "
-              "cycles/CTU  period  nominal max/mean\n");
+              "cycles/CTU  period  worst   nominal max/mean\n");
   uint64_t previous_done = 0;
   for (size_t i = 0; i < runs_.size(); ++i) {
     const PictureRun& run = runs_[i];
@@ -793,6 +832,9 @@ void Harness::report() {
     size_t seen = run.syn_cycle.size();
     double period =
         seen > 1 ? double(run.syn_cycle.back() - run.syn_cycle.front()) / double(seen - 1) : 0;
+    uint64_t worst = 0;
+    for (size_t k = 1; k < seen; ++k)
+      worst = std::max(worst, run.syn_cycle[k] - run.syn_cycle[k - 1]);
     uint32_t nominal_max = 0;
     double nominal_sum = 0;
     for (uint32_t nominal : run.nominal) {
@@ -800,12 +842,12 @@ void Harness::report() {
       nominal_sum += nominal;
     }
     std::printf("%-7zu  0x%04x  %4ux%-4u   %-7s  %2d  %2d  %d-%d    %3d  %4d  %-8llu  %-8llu  "
-                "%10.0f  %6.0f  %u/%.0f\n",
+                "%10.0f  %6.0f  %6llu  %u/%.0f\n",
                 i, run.config.pic_id, run.spec.width, run.spec.height,
                 run.spec.planar8 ? "planar8" : "p010", run.spec.bd10 ? 10 : 8, run.spec.qp,
                 run.spec.search.depth_min, run.spec.search.depth_max, run.tag, run.ctus,
                 (unsigned long long)run.push_cycle, (unsigned long long)done, per_ctu, period,
-                nominal_max, seen ? nominal_sum / seen : 0.0);
+                (unsigned long long)worst, nominal_max, seen ? nominal_sum / seen : 0.0);
     previous_done = done;
   }
   std::printf("max bursts outstanding %zu, beats read %llu\n", memory_.max_outstanding_seen(),
@@ -818,6 +860,9 @@ void Harness::report() {
 void Harness::summarize() {
   uint64_t busy = 0, previous_done = 0, period_cycles = 0, period_max = 0;
   int ctus = 0, periods = 0, nominal_count = 0, tu_splits = 0;
+  size_t worst_picture = 0, worst_ctu = 0;
+  double limit = options_.period_budget > 0 ? options_.period_budget : options_.ctu_budget;
+  int periods_over = 0;
   int guard_count[2] = {0, 0};
   uint32_t nominal_max = 0;
   double nominal_sum = 0;
@@ -831,7 +876,12 @@ void Harness::summarize() {
     for (size_t k = 1; k < run.syn_cycle.size(); ++k) {
       uint64_t period = run.syn_cycle[k] - run.syn_cycle[k - 1];
       period_cycles += period;
-      period_max = std::max(period_max, period);
+      if (period > period_max) {
+        period_max = period;
+        worst_picture = size_t(&run - runs_.data());
+        worst_ctu = k;
+      }
+      periods_over += limit > 0 && double(period) > limit;
       ++periods;
     }
     for (size_t k = 0; k < run.nominal.size(); ++k) {
@@ -851,18 +901,32 @@ void Harness::summarize() {
               nominal_count ? nominal_sum / nominal_count : 0.0, guard_count[0], guard_count[1],
               nominal_count, tu_splits);
 
+  // The worst period is the longest interval between two syntax packets of one picture, so the
+  // first CTU of each picture, which carries the pipeline fill, is never counted
+  if (options_.ctu_budget > 0 || options_.period_budget > 0) {
+    const PictureRun& worst = runs_[worst_picture];
+    int columns = int((worst.spec.width + 63) / 64);
+    std::printf("target: worst steady-state period %llu cycles at picture %zu CTU (%d,%d), "
+                "%d of %d periods over %.0f\n",
+                (unsigned long long)period_max, worst_picture, int(worst_ctu) % columns,
+                int(worst_ctu) / columns, periods_over, periods, limit);
+  }
   if (options_.ctu_budget > 0) {
     std::printf("target: %.0f cycles per CTU from push to last beat against %.0f\n", per_ctu,
                 options_.ctu_budget);
-    if (!ctus || per_ctu > options_.ctu_budget)
+    if (!ctus || per_ctu > options_.ctu_budget) {
       error("%.0f cycles per CTU, over the budget of %.0f", per_ctu, options_.ctu_budget);
+      budget_misses_ += ctus > 0;
+    }
   }
   if (options_.period_budget > 0) {
     std::printf("target: period %.0f cycles per CTU against %.0f\n", period,
                 options_.period_budget);
-    if (!periods || period > options_.period_budget)
+    if (!periods || period > options_.period_budget) {
       error("period of %.0f cycles per CTU, over the budget of %.0f", period,
             options_.period_budget);
+      budget_misses_ += periods > 0;
+    }
   }
 
   int guards_seen = (guard_count[0] ? kGuardSplit : 0) | (guard_count[1] ? kGuardFallback : 0);
@@ -875,6 +939,18 @@ void Harness::summarize() {
     error("%d transform splits coded, expected none", tu_splits);
   if (options_.expect_second64 && !second64_wins_)
     error("no 64x64 CU took the second candidate of its store entry");
+}
+
+// Seed and settings of a --random run, each picture as the --pic that repeats it
+void Harness::print_drawn() {
+  if (!options_.random) return;
+  std::printf("random seed %llu, stall seed %llu, %zu pictures\n",
+              (unsigned long long)options_.random_seed, (unsigned long long)options_.seed,
+              runs_.size());
+  for (size_t i = 0; i < runs_.size(); ++i)
+    std::printf("random picture %zu, %d CTUs: --pic %s\n", i, runs_[i].ctus,
+                describe_picture(runs_[i].spec).c_str());
+  std::fflush(stdout);
 }
 
 void Harness::encode_all() {
@@ -951,6 +1027,7 @@ int Harness::run() {
     runs_[i].spec = options_.pictures[i];
     prepare(runs_[i], int(i));
   }
+  print_drawn();
 
   // A reset in mid-traffic abandons everything, then the whole sequence runs again
   if (options_.reset_at) {
@@ -984,82 +1061,227 @@ int Harness::run() {
 
   report();
   summarize();
-  std::printf("%s: %d errors in %llu cycles\n", errors_ ? "FAIL" : "PASS", errors_,
-              (unsigned long long)cycle_);
+  if (errors_) print_drawn();
+  bool budget_only = errors_ && errors_ == budget_misses_;
+  std::printf("%s: %d errors in %llu cycles%s\n", errors_ ? "FAIL" : "PASS", errors_,
+              (unsigned long long)cycle_, budget_only ? ", cycle budgets only" : "");
   std::printf("%d passed, %d failed\n", errors_ ? 0 : 1, errors_ ? 1 : 0);
+
+  // Exit code 3 lets the runner keep a missed budget apart from a stream or protocol error
+  if (budget_only) return 3;
   return errors_ ? 1 : 0;
+}
+
+std::vector<std::string> split(const std::string& text, char separator) {
+  std::vector<std::string> fields;
+  size_t start = 0;
+  for (;;) {
+    size_t end = text.find(separator, start);
+    fields.push_back(text.substr(start, end - start));
+    if (end == std::string::npos) break;
+    start = end + 1;
+  }
+  return fields;
 }
 
 std::vector<int> parse_list(const std::string& text) {
   std::vector<int> values;
-  size_t start = 0;
-  for (;;) {
-    size_t comma = text.find(',', start);
-    values.push_back(std::stoi(text.substr(start, comma - start)));
-    if (comma == std::string::npos) break;
-    start = comma + 1;
-  }
+  for (const std::string& field : split(text, ',')) values.push_back(std::stoi(field));
   return values;
 }
 
-// --pic FILE:FORMAT:BD:QP:WxH[:bank=B][:cb=O][:cr=O][:stride=S][:stride_c=S][:id=N][:after=N]
-//       [:depth=MIN-MAX][:tu_split=0|1][:strong_smooth=0|1][:rmd_cap=C[,C...]]
-//       [:rdo_count=N[,N...]][:guard_split=N][:guard_fallback=N]
-// where after=N holds the PUSH until N pictures have been released, and a list of one value
-// sets every depth
-PictureSpec parse_picture(const std::string& text) {
-  std::vector<std::string> fields;
-  size_t start = 0;
-  for (;;) {
-    size_t colon = text.find(':', start);
-    fields.push_back(text.substr(start, colon - start));
-    if (colon == std::string::npos) break;
-    start = colon + 1;
+// One key=value field of --pic or --source
+void apply_option(PictureSpec& spec, const std::string& key, const std::string& text_value) {
+  tb::SearchSettings& search = spec.search;
+  if (key == "depth") {
+    if (std::sscanf(text_value.c_str(), "%d-%d", &search.depth_min, &search.depth_max) != 2)
+      throw std::runtime_error("bad depth range " + text_value);
+    return;
   }
+  if (key == "rmd_cap" || key == "rdo_count") {
+    int* list = key == "rmd_cap" ? search.rmd_cap : search.rdo_count;
+    std::vector<int> values = parse_list(text_value);
+    if (values.size() != 1 && values.size() != size_t(tb::kDepths))
+      throw std::runtime_error(key + " takes one value or five");
+    for (int d = 0; d < tb::kDepths; ++d) list[d] = values[values.size() == 1 ? 0 : d];
+    return;
+  }
+  if (key == "crop") {
+    if (std::sscanf(text_value.c_str(), "%ux%u+%u+%u", &spec.file_width, &spec.file_height,
+                    &spec.crop_x, &spec.crop_y) != 4)
+      throw std::runtime_error("bad crop " + text_value);
+    return;
+  }
+  if (key == "format") {
+    if (text_value != "p010" && text_value != "planar8")
+      throw std::runtime_error("unknown format " + text_value);
+    spec.planar8 = text_value == "planar8";
+    return;
+  }
+  long value = std::stol(text_value, nullptr, 0);
+  if (key == "bd") spec.bd10 = value == 10;
+  else if (key == "qp") spec.qp = int(value);
+  else if (key == "tu_split") search.tu_split = value != 0;
+  else if (key == "strong_smooth") search.strong_smooth = value != 0;
+  else if (key == "guard_split") search.guard_split = uint32_t(value);
+  else if (key == "guard_fallback") search.guard_fallback = uint32_t(value);
+  else if (key == "bank") spec.bank = int(value);
+  else if (key == "cb") spec.cb_offset = int(value);
+  else if (key == "cr") spec.cr_offset = int(value);
+  else if (key == "stride") spec.stride_y = uint32_t(value);
+  else if (key == "stride_c") spec.stride_c = uint32_t(value);
+  else if (key == "id") spec.id = int(value);
+  else if (key == "after") spec.after = int(value);
+  else throw std::runtime_error("unknown picture option " + key);
+}
+
+std::pair<std::string, std::string> key_value(const std::string& field) {
+  size_t equals = field.find('=');
+  if (equals == std::string::npos) throw std::runtime_error("expected key=value, got " + field);
+  return {field.substr(0, equals), field.substr(equals + 1)};
+}
+
+// --pic FILE:FORMAT:BD:QP:WxH[:KEY=VALUE...]
+//   bank=B, cb=O, cr=O, stride=S, stride_c=S, id=N, after=N (PUSH once N pictures are released),
+//   crop=FWxFH+X+Y (the WxH window at X,Y of an FWxFH file), depth=MIN-MAX, tu_split=0|1,
+//   strong_smooth=0|1, rmd_cap=C[,C...], rdo_count=N[,N...] (one value sets every depth),
+//   guard_split=N, guard_fallback=N
+PictureSpec parse_picture(const std::string& text) {
+  std::vector<std::string> fields = split(text, ':');
   if (fields.size() < 5) throw std::runtime_error("bad --pic " + text);
 
   PictureSpec spec;
   spec.file = fields[0];
-  if (fields[1] == "p010") spec.planar8 = false;
-  else if (fields[1] == "planar8") spec.planar8 = true;
-  else throw std::runtime_error("unknown format " + fields[1]);
-  spec.bd10 = std::stoi(fields[2]) == 10;
-  spec.qp = std::stoi(fields[3]);
+  apply_option(spec, "format", fields[1]);
+  apply_option(spec, "bd", fields[2]);
+  apply_option(spec, "qp", fields[3]);
   if (std::sscanf(fields[4].c_str(), "%ux%u", &spec.width, &spec.height) != 2)
     throw std::runtime_error("bad size " + fields[4]);
-  tb::SearchSettings& search = spec.search;
   for (size_t i = 5; i < fields.size(); ++i) {
-    size_t equals = fields[i].find('=');
-    std::string key = fields[i].substr(0, equals);
-    std::string text_value = fields[i].substr(equals + 1);
-    if (key == "depth") {
-      if (std::sscanf(text_value.c_str(), "%d-%d", &search.depth_min, &search.depth_max) != 2)
-        throw std::runtime_error("bad depth range " + text_value);
-      continue;
-    }
-    if (key == "rmd_cap" || key == "rdo_count") {
-      int* list = key == "rmd_cap" ? search.rmd_cap : search.rdo_count;
-      std::vector<int> values = parse_list(text_value);
-      if (values.size() != 1 && values.size() != size_t(tb::kDepths))
-        throw std::runtime_error(key + " takes one value or five");
-      for (int d = 0; d < tb::kDepths; ++d) list[d] = values[values.size() == 1 ? 0 : d];
-      continue;
-    }
-    long value = std::stol(text_value, nullptr, 0);
-    if (key == "tu_split") search.tu_split = value != 0;
-    else if (key == "strong_smooth") search.strong_smooth = value != 0;
-    else if (key == "guard_split") search.guard_split = uint32_t(value);
-    else if (key == "guard_fallback") search.guard_fallback = uint32_t(value);
-    else if (key == "bank") spec.bank = int(value);
-    else if (key == "cb") spec.cb_offset = int(value);
-    else if (key == "cr") spec.cr_offset = int(value);
-    else if (key == "stride") spec.stride_y = uint32_t(value);
-    else if (key == "stride_c") spec.stride_c = uint32_t(value);
-    else if (key == "id") spec.id = int(value);
-    else if (key == "after") spec.after = int(value);
-    else throw std::runtime_error("unknown picture option " + key);
+    auto [key, value] = key_value(fields[i]);
+    apply_option(spec, key, value);
   }
   return spec;
+}
+
+// The --pic argument that repeats a drawn picture on its own
+std::string describe_picture(const PictureSpec& spec) {
+  const tb::SearchSettings& search = spec.search;
+  auto list = [](const int* values) {
+    std::string text;
+    for (int d = 0; d < tb::kDepths; ++d) text += (d ? "," : "") + std::to_string(values[d]);
+    return text;
+  };
+  char head[160];
+  std::snprintf(head, sizeof head, ":%s:%d:%d:%ux%u", spec.planar8 ? "planar8" : "p010",
+                spec.bd10 ? 10 : 8, spec.qp, spec.width, spec.height);
+  std::string text = spec.file + head;
+  if (spec.file_width)
+    text += ":crop=" + std::to_string(spec.file_width) + "x" + std::to_string(spec.file_height) +
+            "+" + std::to_string(spec.crop_x) + "+" + std::to_string(spec.crop_y);
+  text += ":bank=" + std::to_string(spec.bank) + ":cb=" + std::to_string(spec.cb_offset) +
+          ":cr=" + std::to_string(spec.cr_offset);
+  text += ":depth=" + std::to_string(search.depth_min) + "-" + std::to_string(search.depth_max);
+  text += ":tu_split=" + std::to_string(search.tu_split) +
+          ":strong_smooth=" + std::to_string(search.strong_smooth);
+  text += ":rmd_cap=" + list(search.rmd_cap) + ":rdo_count=" + list(search.rdo_count);
+  text += ":guard_split=" + std::to_string(search.guard_split) +
+          ":guard_fallback=" + std::to_string(search.guard_fallback);
+  return text;
+}
+
+// --source STEM[:KEY=VALUE...] names the pair STEM_p010.yuv and STEM_planar8.yuv written by
+// gen_pictures.sh, whose stem ends in the size, and the settings that every picture drawn from
+// it keeps (the keys of --pic, and format, bd and qp)
+Source parse_source(const std::string& text) {
+  std::vector<std::string> fields = split(text, ':');
+  Source source;
+  source.stem = fields[0];
+  size_t underscore = source.stem.rfind('_');
+  if (underscore == std::string::npos ||
+      std::sscanf(source.stem.c_str() + underscore + 1, "%ux%u", &source.width,
+                  &source.height) != 2)
+    throw std::runtime_error("source stem must end in _WxH: " + source.stem);
+  if (source.width < 64 || source.height < 64 || (source.width | source.height) & 7)
+    throw std::runtime_error("source smaller than 64x64 or not in steps of 8: " + source.stem);
+  for (size_t i = 1; i < fields.size(); ++i) source.pinned.push_back(key_value(fields[i]));
+  return source;
+}
+
+// Every draw is made whatever the source pins, so a seed gives the same sizes and settings
+// when a pin is added or removed
+void draw_pictures(Options& options) {
+  if (options.sources.empty()) throw std::runtime_error("--random needs a --source");
+  std::mt19937_64 rng(options.random_seed);
+  auto draw = [&rng](int low, int high) { return low + int(rng() % uint64_t(high - low + 1)); };
+  auto ctus = [](uint32_t width, uint32_t height) {
+    return int(((width + 63) / 64) * ((height + 63) / 64));
+  };
+
+  int ctus_left = options.random_ctus;
+  for (int i = 0; i < options.random_pictures; ++i) {
+    const Source& source = options.sources[size_t(draw(0, int(options.sources.size()) - 1))];
+    PictureSpec spec;
+    spec.planar8 = draw(0, 1);
+    spec.bd10 = draw(0, 1);
+    spec.qp = draw(0, 51);
+    spec.bank = draw(0, 1);
+    bool offsets = draw(0, 3) == 0;
+    int cb_offset = draw(-12, 12), cr_offset = draw(-12, 12);
+    if (offsets) {
+      spec.cb_offset = cb_offset;
+      spec.cr_offset = cr_offset;
+    }
+
+    // Size in steps of 8, leaving one CTU for every later picture
+    int room = std::max(1, ctus_left - (options.random_pictures - 1 - i));
+    uint32_t width = 64, height = 64;
+    for (int attempt = 0; attempt < 64; ++attempt) {
+      uint32_t w = 8 * uint32_t(draw(8, int(source.width / 8)));
+      uint32_t h = 8 * uint32_t(draw(8, int(source.height / 8)));
+      if (ctus(w, h) <= room) {
+        width = w;
+        height = h;
+        break;
+      }
+    }
+    spec.width = width;
+    spec.height = height;
+    spec.file_width = source.width;
+    spec.file_height = source.height;
+    spec.crop_x = 8 * uint32_t(draw(0, int((source.width - width) / 8)));
+    spec.crop_y = 8 * uint32_t(draw(0, int((source.height - height) / 8)));
+    ctus_left -= ctus(width, height);
+
+    tb::SearchSettings& search = spec.search;
+    search.depth_min = draw(0, 4);
+    search.depth_max = draw(search.depth_min, 4);
+    search.tu_split = draw(0, 1);
+    search.strong_smooth = draw(0, 1);
+    for (int d = 0; d < tb::kDepths; ++d) {
+      search.rmd_cap[d] = draw(1, 10);
+      search.rdo_count[d] = draw(1, d == 0 || d == 4 ? 2 : 3);
+    }
+
+    // Guard levels never reached, at reset, the split level alone, or both low enough to trip in
+    // mid-CTU. A CTU's nominal count runs to about 6,000, and the fallback level may lie below the
+    // split level.
+    int regime = draw(0, 3);
+    uint32_t low_split = uint32_t(draw(100, 3000)), low_fallback = uint32_t(draw(100, 3000));
+    if (regime == 0) {
+      search.guard_split = search.guard_fallback = 65535;
+    } else if (regime == 2) {
+      search.guard_split = low_split;
+      search.guard_fallback = 65535;
+    } else if (regime == 3) {
+      search.guard_split = low_split;
+      search.guard_fallback = low_fallback;
+    }
+
+    for (const auto& [key, value] : source.pinned) apply_option(spec, key, value);
+    spec.file = source.stem + (spec.planar8 ? "_planar8.yuv" : "_p010.yuv");
+    options.pictures.push_back(spec);
+  }
 }
 
 Options parse_options(int argc, char** argv) {
@@ -1089,6 +1311,13 @@ Options parse_options(int argc, char** argv) {
     else if (arg == "--period-budget") options.period_budget = std::stod(value());
     else if (arg == "--ctu-budget") options.ctu_budget = std::stod(value());
     else if (arg == "--progress") options.progress = std::stoi(value());
+    else if (arg == "--random") {
+      options.random = true;
+      options.random_seed = std::stoull(value());
+    }
+    else if (arg == "--random-pictures") options.random_pictures = std::stoi(value());
+    else if (arg == "--random-ctus") options.random_ctus = std::stoi(value());
+    else if (arg == "--source") options.sources.push_back(parse_source(value()));
     else if (arg == "--expect-guards") {
       std::string which = value();
       if (which == "none") options.expect_guards = 0;
@@ -1099,6 +1328,7 @@ Options parse_options(int argc, char** argv) {
     }
     else throw std::runtime_error("unknown option " + arg);
   }
+  if (options.random) draw_pictures(options);
   if (options.pictures.empty()) throw std::runtime_error("no --pic given");
   return options;
 }
@@ -1107,6 +1337,7 @@ Options parse_options(int argc, char** argv) {
 
 int main(int argc, char** argv) {
   auto context = std::make_unique<VerilatedContext>();
+  context->errorLimit(2);
   context->commandArgs(argc, argv);
   try {
     Options options = parse_options(argc, argv);

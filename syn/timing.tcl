@@ -1,4 +1,4 @@
-# Pre-placement setup timing and size figures of the synthesized tpz_top
+# Pre-placement setup timing and size figures of the synthesized design
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
 
@@ -10,11 +10,15 @@ set path_count 10
 # before placement, so its slew would hide every other path.
 set_false_path -from [get_ports rst_n]
 
-# Unit of an instance, from the first level of its path
+# Unit of an instance, from the first level of its path. The flat-port top of
+# a unit run adds a level (u_unit) that is skipped.
 proc unit_of {name} {
-  set unit [lindex [split $name "./"] 0]
-  if {[string match u_* $unit]} {
-    return $unit
+  set levels [split $name "./"]
+  if {[lindex $levels 0] eq "u_unit"} {
+    set levels [lrange $levels 1 end]
+  }
+  if {[llength $levels] > 1 && [string match u_* [lindex $levels 0]]} {
+    return [lindex $levels 0]
   }
   return top
 }
@@ -60,6 +64,32 @@ foreach path_end $path_ends {
   puts $report [format "%-9.1f %-55s %s" [get_property $path_end slack] \
                   [get_full_name [get_property $path_end startpoint]] \
                   [get_full_name [get_property $path_end endpoint]]]
+}
+close $report
+
+# Worst path into each register bus. The ten worst paths often all end on one
+# bus, so this shows the next problems as well.
+proc bus_of {name} {
+  regsub {\[[0-9]+\].*$} $name {} name
+  regsub {\$_.*$} $name {} name
+  return $name
+}
+set bus_ends [find_timing_paths -path_delay max -to $endpoints \
+                -group_path_count 3000 -endpoint_path_count 1 -sort_by_slack]
+set buses [dict create]
+set report [open $report_dir/buses.rpt w]
+puts $report [format "%-9s %-55s %s" slack "startpoint bus" "endpoint bus"]
+foreach path_end $bus_ends {
+  set bus [bus_of [get_full_name [get_property $path_end endpoint]]]
+  if {[dict exists $buses $bus]} {
+    continue
+  }
+  dict set buses $bus 1
+  puts $report [format "%-9.1f %-55s %s" [get_property $path_end slack] \
+                  [bus_of [get_full_name [get_property $path_end startpoint]]] $bus]
+  if {[dict size $buses] >= 25} {
+    break
+  }
 }
 close $report
 

@@ -1,13 +1,24 @@
 # ORFS design configuration of tpz_top on ASAP7
 export PLATFORM    = asap7
-export DESIGN_NAME = tpz_top
 export DESIGN_NICKNAME = tpz
+
+# A unit run (make synth-unit) names the unit, its generated flat-port top and
+# the modules replaced by flop stubs in that file
+TPZ_UNIT      ?=
+TPZ_UNIT_FILE ?=
+TPZ_STUBS     ?=
+ifeq ($(TPZ_UNIT),)
+export DESIGN_NAME = tpz_top
+else
+export DESIGN_NAME = $(TPZ_UNIT)_flat
+endif
 
 # The RTL root can name a checkout other than this one
 TPZ_SYN_DIR  := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
 TPZ_RTL_ROOT ?= $(abspath $(TPZ_SYN_DIR)/..)
 
-export VERILOG_FILES := $(shell python3 $(TPZ_SYN_DIR)/filelist.py $(TPZ_RTL_ROOT) rtl/tpz.f)
+TPZ_SOURCES := $(shell python3 $(TPZ_SYN_DIR)/filelist.py $(TPZ_RTL_ROOT) rtl/tpz.f)
+export VERILOG_FILES := $(filter-out $(foreach module,$(TPZ_STUBS),%/$(module).sv),$(TPZ_SOURCES)) $(TPZ_UNIT_FILE)
 export SDC_FILE      = $(TPZ_SYN_DIR)/tpz_top.sdc
 
 # Synthesis

@@ -98,11 +98,12 @@ Rough search
 tpz_rmd scores depth by depth, and in z-scan order within a depth, so a PU's
 parent and its earlier neighbours are always scored before it. A walk lists
 the blocks of the searched PUs from the picture size and the depth limits
-alone, a 64x64 PU as its four 32x32 quadrants, so it runs ahead of the
-scoring. The gather reads a block's above row (from our own above line in the
-top CTU row), its original rows and its left column, packs the rows into one
-third of the original buffer and prepares the plain and smoothed references
-and the DC value while the block before it is scored.
+alone, a 64x64 PU as its four 32x32 quadrants and the four 4x4 PUs of an 8x8
+CU as one block, so it runs ahead of the scoring. The gather reads a block's
+above row (from our own above line in the top CTU row), its original rows and
+its left column, packs the rows into one third of the original buffer and
+prepares the plain and smoothed references and the DC value while the block
+before it is scored.
 
 The predictor makes 32 samples a cycle for any of the 35 modes: one row of a
 32x32 block, two rows of a 16x16, four rows of an 8x8, or a 4x4 block twice
@@ -111,32 +112,91 @@ as it arrives, so one candidate takes 32, 8 and 2 cycles on 32x32, 16x16 and
 8x8 blocks and half a cycle on a 4x4. Only the three lowest costs of a PU are
 kept, which is all the candidate store and the children's lists need.
 
+4x4 PUs
+~~~~~~~
+
+Reading each 4x4 PU on its own costs about nine cycles for the above row, four
+rows, the below-left rows and the turnaround, against five cycles of
+prediction. We therefore read the four PUs of an 8x8 CU together, as an 8x8
+block whose left column stops after 12 rows, the below-left of the third PU.
+The rows go into two words of the original buffer, the first and second PU in
+the lower and upper 16 lanes of the first word and the third and fourth PU in
+the second, and the predictor picks the word and half from the PU's index.
+Column 3 and row 3 of the block are kept on the side, because they hold the
+left, above and corner references of the second, third and fourth PU. When the
+last row is in, the 17 references of all four PUs are cut out at once, so the
+next group is read while the four contexts go through substitution one after
+the other. A 4x4 context takes its DC value in the filter cycle and skips the
+DC stage, so the next one is ready four cycles after the previous one is
+taken.
+
+Lists that wait for a neighbour
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
 A PU's list depends on its parent and on its left, above, above-left,
-above-right and below-left neighbours. We start the next PU while the previous
-one is still in the pipeline when its list cannot depend on that PU, because
-the parent's modes alone fill the list or the previous PU is not one of those
-neighbours. Otherwise the next PU first issues the modes it takes from its
-parent and gets the rest of its list once the previous PU is written. The MPMs
-of a PU are looked up only when its costs are sorted, so they always see the
-final rough modes of its neighbours.
+above-right and below-left neighbours, and in the 4x4 chain the PU just before
+is nearly always one of them. We start the next PU while the one before it is
+still being sorted, so at most one neighbour, the pending PU, can be missing
+when the list is built. Its best mode is counted as one new proposal of
+unknown value at its place in the list. Every mode that is then still within
+``RMD_CAP`` is in the final list whatever that best mode turns out to be, and
+only one mode is missing. That mode, the tail, is the pending PU's best mode,
+or the next proposal after the cap (the fallback) when the list already holds
+it.
 
-The cycles from taking a CTU to handing it over, as ``make test-rmd``
-reports them on its pictures with every list at its cap of 10:
+For example, with a cap of 10 and a parent whose modes give seven distinct
+proposals, a pending left neighbour and no other neighbour, the list is built
+from the seven parent proposals, the first two seeds not already present and
+the tail. The third such seed is the fallback.
 
-======================  ==================  ===========================
+The known modes are issued first, in ascending order, and the tail last. A 4x4
+beat carries two modes, so a waiting 4x4 list with an odd number of known
+modes keeps its last one back to share the tail's beat. The tail is chosen
+from the sorter output in the cycle the pending PU is written. With lists of
+ten the pending PU is nearly always written before the known modes run out, so
+the tail rarely waits. A list with no missing mode is marked early and is
+issued whole.
+
+Sorting and overlap
+~~~~~~~~~~~~~~~~~~~
+
+SATD totals wait in a queue until their PU's MPMs are known, then get the mode
+rate added and go into the sorted list, whose head is written to the candidate
+store. The MPMs of a PU are looked up when it starts sorting, so they always
+see the final rough modes of its neighbours. At most two PUs are in flight
+from their list request to their store write, and a new one is taken while two
+are in flight only in the cycle the older one is written. Its list is asked
+for when it is taken, or ahead while the PU before it is issued if that PU is
+the only one in flight. A PU whose parent is still in flight waits for it, and
+a change between 4x4 and larger blocks waits until the older PUs have left,
+because 4x4 totals leave the SATD three cycles earlier.
+
+A 4x4 PU issues five beats and its list arrives two cycles after it is taken,
+so 4x4 PUs follow one per six cycles. Starting one every five cycles would
+need room for three PUs in flight, because a PU is written six cycles after
+its last beat.
+
+Cycles per CTU
+~~~~~~~~~~~~~~
+
+``make test-rmd`` reports the cycles from taking a CTU to handing it over on
+its pictures, with every list at its cap of 10:
+
+======================  ==================  ==============
 Depths searched         Test                Cycles per CTU
-======================  ==================  ===========================
-0 and 1                 ``depth_0_1_bd8``   2,634
-1 and 2                 ``depth_1_2_*``     2,618 to 2,624
-2 and 3                 ``depth_2_3_*``     2,805 to 2,863
-3 and 4                 ``depth_3_4_bd10``  3,797 to 3,834
-0 to 4                  ``depth_0_4_*``     7,807 to 7,983
-======================  ==================  ===========================
+======================  ==================  ==============
+0 and 1                 ``depth_0_1_bd8``   2,628
+1 and 2                 ``depth_1_2_*``     2,618
+2 and 3                 ``depth_2_3_*``     2,623
+3 and 4                 ``depth_3_4_bd10``  2,890
+0 to 4                  ``depth_0_4_*``     6,763
+======================  ==================  ==============
 
-Depths 2 and 3 stay within about 300 cycles of their 2,560 cycles of
-prediction. Depths 3 and 4 also predict for 2,560 cycles but take about 1,300
-more, nearly all of it in the chain of 4x4 PUs, where a PU whose list depends
-on the PU just before it waits about five cycles for that PU's result.
+Every two-depth range predicts for 2,560 cycles. Depths 3 and 4 add about one
+idle cycle for each of their 320 PUs, while the list of the PU just taken is
+built, and the other ranges add less than 70 cycles. With lists of ten the
+count is the same on every CTU of these tests, because neither the reads nor
+the lists make a PU wait.
 
 Lanes
 -----

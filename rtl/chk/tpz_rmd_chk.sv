@@ -47,7 +47,12 @@ module tpz_rmd_chk
 
     input logic       satd_fast,
     input logic       satd_slow,
-    input logic [5:0] totals_count
+    input logic [5:0] totals_count,
+
+    input logic                 flight_count_max,
+    input logic                 tail_issue,
+    input mode_t                tail_mode,
+    input logic  [NumModes-1:0] pu_mask
 );
 
   // Handshakes
@@ -103,6 +108,14 @@ module tpz_rmd_chk
   // Two PUs of at most ten candidates fit the queue of totals
   a_totals_room :
   assert property (@(posedge clk) disable iff (!rst_n) totals_count <= 6'(2 * MaxRmdCands));
+
+  a_flight_room :
+  assert property (@(posedge clk) disable iff (!rst_n) !flight_count_max);
+
+  // The tail of a list is a mode the list does not hold yet
+  a_tail_new :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tail_issue |-> tail_mode < 6'(NumModes) && !pu_mask[tail_mode]);
 
   // Candidate store entries
   a_store_range :

@@ -5,8 +5,10 @@
 // rows into a third of the original buffer as 32-sample beats. The captured
 // references then go through substitution, the smoothed copy and the DC value
 // into a context that waits for the scoring side, while the reads of the next
-// block go on. After the last block of a CTU we save its right column and
-// bottom row for the next CTUs.
+// block go on. The four 4x4 PUs of an 8x8 CU are read as one 8x8 block, and
+// their references are cut from it in one go, so the next reads can start
+// while the four contexts leave one by one. After the last block of a CTU we
+// save its right column and bottom row for the next CTUs.
 module tpz_rmd_gather
   import tpz_pkg::*;
   import tpz_rmd_pkg::*;
@@ -83,7 +85,12 @@ module tpz_rmd_gather
   logic phase;
   logic [2:0] above_done;
 
-  // Block geometry
+  // Block geometry. A group of four 4x4 PUs reads like an 8x8 block, with the
+  // left column down to the below-left of its third PU.
+  localparam int unsigned GroupLeftRows = 12;
+
+  logic group;
+  logic [2:0] read_log2;
   logic [5:0] pos_x;
   logic [5:0] pos_y;
   logic [6:0] side;
@@ -91,14 +98,16 @@ module tpz_rmd_gather
   logic [6:0] row_end;
   logic [MaxRefs-1:0] avail;
 
+  assign group = blk.depth == 3'd4;
+  assign read_log2 = group ? 3'd3 : blk.log2_size;
   assign pos_x = {blk.x4, 2'b00};
   assign pos_y = {blk.y4, 2'b00};
-  assign side  = 7'(1 << blk.log2_size);
+  assign side = 7'(1 << read_log2);
 
   tpz_rmd_avail u_avail (
       .x4       (blk.x4),
       .y4       (blk.y4),
-      .log2_size(blk.log2_size),
+      .log2_size(read_log2),
       .ctu_x    (ctu_x),
       .ctu_y    (ctu_y),
       .width    (width),
@@ -106,15 +115,33 @@ module tpz_rmd_gather
       .avail    (avail)
   );
 
-  // Available left rows form a prefix of the column, so we read only those
+  // Available left rows form a prefix of the column in whole 4-row units, so
+  // we read only those and find their end with a priority encoder. The count
+  // is also registered, because it follows the availability compares. The
+  // first row is read at least two cycles after the block is taken, so it is
+  // always ready.
+  logic [6:0] left_count;
+
   always_comb begin
-    left_rows = '0;
-    if (pos_x != '0) begin
-      for (int i = 0; i < SideMax; i++) begin
-        if (i < (2 * int'(side)) && avail[2*int'(side)-1-i]) left_rows = left_rows + 7'd1;
+    logic [15:0] unit_ok;
+    logic [ 4:0] unit_end;
+    unit_ok = '0;
+    for (int size = 2; size <= 5; size++) begin
+      if (read_log2 == 3'(size)) begin
+        for (int u = 0; u < (1 << (size - 1)); u++) unit_ok[u] = avail[(2<<size)-1-4*u];
       end
     end
-    row_end = (left_rows > side) ? left_rows : side;
+    unit_end = 5'(side >> 1);
+    for (int u = 15; u >= 0; u--) begin
+      if (!unit_ok[u] && 7'(u) < (side >> 1)) unit_end = 5'(u);
+    end
+    left_count = (pos_x != '0) ? {unit_end, 2'b00} : '0;
+    if (group && left_count > 7'(GroupLeftRows)) left_count = 7'(GroupLeftRows);
+  end
+
+  always_ff @(posedge clk) begin
+    left_rows <= left_count;
+    row_end   <= (left_count > side) ? left_count : side;
   end
 
   // Read issue
@@ -240,7 +267,8 @@ module tpz_rmd_gather
   assign line_samples = line_rd_data;
   assign left_select  = 5'(pos_x - 6'd1);
 
-  // Original rows packed into beats
+  // Original rows packed into beats. A group packs each 4x4 PU in raster
+  // order, the left PU of a row pair in lanes 0-15 and the right one in 16-31.
   logic [9:0] lane_base;
   logic beat_full;
   sample_t [SrcWordSamples-1:0] stage_next;
@@ -249,14 +277,34 @@ module tpz_rmd_gather
     lane_base  = 10'(resp_step) << blk.log2_size;
     beat_full  = (lane_base[4:0] + 5'(side) == 5'd0) || resp_step == side - 7'd1;
     stage_next = stage;
-    for (int c = 0; c < SrcWordSamples; c++) begin
-      if (c < int'(side)) stage_next[5'(lane_base)+5'(c)] = src_samples[5'(pos_x)+5'(c)];
+    if (group) begin
+      beat_full = resp_step[1:0] == 2'd3;
+      for (int c = 0; c < 8; c++) begin
+        stage_next[{1'(c/4), resp_step[1:0], 2'(c)}] = src_samples[5'(pos_x)+5'(c)];
+      end
+    end else begin
+      for (int c = 0; c < SrcWordSamples; c++) begin
+        if (c < int'(side)) stage_next[5'(lane_base)+5'(c)] = src_samples[5'(pos_x)+5'(c)];
+      end
     end
   end
 
   assign orig_wr_en   = resp == RdOrig && beat_full;
-  assign orig_wr_addr = {third, lane_base[9:5]};
+  assign orig_wr_addr = group ? {third, BeatW'(resp_step[2])} : {third, lane_base[9:5]};
   assign orig_wr_data = stage_next;
+
+  // Column 3 and row 3 of a group, the inner references of its last three PUs
+  sample_t [7:0] inner_column;
+  sample_t [7:0] inner_row;
+
+  always_ff @(posedge clk) begin
+    if (resp == RdOrig && group) begin
+      inner_column[resp_step[2:0]] <= src_samples[5'(pos_x)+5'd3];
+      if (resp_step == 7'd3) begin
+        for (int c = 0; c < 8; c++) inner_row[c] <= src_samples[5'(pos_x)+5'(c)];
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     case (resp)
@@ -305,7 +353,7 @@ module tpz_rmd_gather
 
     refs_raw = '0;
     for (int size = 2; size <= 5; size++) begin
-      if (blk.log2_size == 3'(size)) begin
+      if (read_log2 == 3'(size)) begin
         for (int k = 0; k < (2 << size); k++) begin
           refs_raw[(2<<size)-1-k] = ref_left[k];
           refs_raw[(2<<size)+1+k] = ref_above[k];
@@ -315,13 +363,111 @@ module tpz_rmd_gather
     end
   end
 
+  // References of the four PUs of a group, cut from the group's 8x8 references
+  // and its inner column and row. Samples of units that are never available
+  // (below-left of the second and fourth PU, above-right of the fourth) are
+  // filled with any nearby sample, because substitution replaces them.
+  localparam int unsigned SmallRefs = 17;
+
+  typedef logic [SmallRefs-1:0][SampleW-1:0] small_refs_t;
+
+  small_refs_t [3:0] group_refs;
+
+  always_comb begin
+    sample_t [15:0] left8;
+    sample_t [15:0] above8;
+    sample_t corner8;
+    sample_t [3:0][7:0] left;
+    sample_t [3:0][7:0] above;
+    sample_t [3:0] corner;
+    for (int k = 0; k < 16; k++) begin
+      left8[k]  = refs_raw[15-k];
+      above8[k] = refs_raw[17+k];
+    end
+    corner8 = refs_raw[16];
+    for (int k = 0; k < 8; k++) begin
+      left[0][k]  = left8[k];
+      above[0][k] = above8[k];
+      left[1][k]  = inner_column[k];
+      above[1][k] = above8[4+k];
+      left[2][k]  = left8[4+k];
+      above[2][k] = inner_row[k];
+      left[3][k]  = inner_column[(k<4)?4+k : 7];
+      above[3][k] = inner_row[(k<4)?4+k : 7];
+    end
+    corner = {inner_row[3], left8[3], above8[3], corner8};
+    for (int j = 0; j < 4; j++) begin
+      for (int k = 0; k < 8; k++) begin
+        group_refs[j][7-k] = left[j][k];
+        group_refs[j][9+k] = above[j][k];
+      end
+      group_refs[j][8] = corner[j];
+    end
+  end
+
+  // Group emission: one PU of the held group into the preparation at a time
   logic capture;
+  logic group_capture;
+  logic emit_capture;
+  logic emitting;
+  logic [1:0] emit_index;
+  block_t group_blk;
+  logic [1:0] group_third;
+  small_refs_t [3:0] group_held;
+  block_t emit_blk;
+  logic [MaxRefs-1:0] emit_avail;
+
+  always_comb begin
+    emit_blk = group_blk;
+    emit_blk.pu_k = group_blk.pu_k | PuKW'(emit_index);
+    emit_blk.x4 = group_blk.x4 | 4'(emit_index[0]);
+    emit_blk.y4 = group_blk.y4 | 4'(emit_index[1]);
+  end
+
+  tpz_rmd_avail u_emit_avail (
+      .x4       (emit_blk.x4),
+      .y4       (emit_blk.y4),
+      .log2_size(3'd2),
+      .ctu_x    (ctu_x),
+      .ctu_y    (ctu_y),
+      .width    (width),
+      .height   (height),
+      .avail    (emit_avail)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      emitting   <= 1'b0;
+      emit_index <= '0;
+    end else if (start) begin
+      emitting <= 1'b0;
+    end else if (group_capture) begin
+      emitting   <= 1'b1;
+      emit_index <= '0;
+    end else if (emit_capture) begin
+      emit_index <= emit_index + 2'd1;
+      if (emit_index == 2'd3) emitting <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (group_capture) begin
+      group_blk   <= blk;
+      group_third <= third;
+      group_held  <= group_refs;
+    end
+  end
+
   logic [MaxRefs-1:0][SampleW-1:0] refs_held;
   logic [MaxRefs-1:0] avail_held;
   logic [MaxRefs-1:0][SampleW-1:0] refs_subst;
 
   always_ff @(posedge clk) begin
-    if (capture) begin
+    if (emit_capture) begin
+      refs_held <= '0;
+      refs_held[SmallRefs-1:0] <= group_held[emit_index];
+      avail_held <= emit_avail;
+    end else if (capture) begin
       refs_held  <= refs_raw;
       avail_held <= avail;
     end
@@ -414,8 +560,16 @@ module tpz_rmd_gather
     end
   end
 
+  // A 4x4 block sums its eight references at once and skips the DC stage
   always_ff @(posedge clk) begin
-    if (prep == PDc) begin
+    if (prep == PFilter && prep_blk.log2_size == 3'd2) begin
+      logic [PartW-1:0] total;
+      total = PartW'(4);
+      for (int k = 1; k <= 4; k++) begin
+        total = total + PartW'(plain[CrefCorner+k]) + PartW'(plain[CrefCorner-k]);
+      end
+      dc_value <= sample_t'(total >> 3);
+    end else if (prep == PDc) begin
       logic [DcSumW-1:0] total;
       total = DcSumW'(prep_side);
       for (int g = 0; g < 8; g++) total = total + DcSumW'(dc_part[g]);
@@ -424,7 +578,9 @@ module tpz_rmd_gather
   end
 
   // Read sequencing
-  assign capture = state == RCapture && prep == PIdle;
+  assign capture = state == RCapture && !group && prep == PIdle && !emitting;
+  assign group_capture = state == RCapture && group && !emitting && prep == PIdle;
+  assign emit_capture = emitting && prep == PIdle;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -458,7 +614,7 @@ module tpz_rmd_gather
         end
         RDrain: state <= RCapture;
         RCapture: begin
-          if (capture) begin
+          if (capture || group_capture) begin
             third <= (third == 2'd2) ? 2'd0 : third + 2'd1;
             state <= RIdle;
           end
@@ -483,9 +639,12 @@ module tpz_rmd_gather
     else if (start) prep <= PIdle;
     else begin
       case (prep)
-        PIdle: if (capture) prep <= blk.finish ? PReady : PSubst;
+        PIdle: begin
+          if (emit_capture) prep <= PSubst;
+          else if (capture) prep <= blk.finish ? PReady : PSubst;
+        end
         PSubst: prep <= PFilter;
-        PFilter: prep <= PDc;
+        PFilter: prep <= (prep_blk.log2_size == 3'd2) ? PReady : PDc;
         PDc: prep <= PReady;
         PReady: if (ctx_take) prep <= PIdle;
         default: prep <= PIdle;
@@ -494,7 +653,10 @@ module tpz_rmd_gather
   end
 
   always_ff @(posedge clk) begin
-    if (capture) begin
+    if (emit_capture) begin
+      prep_blk   <= emit_blk;
+      prep_third <= group_third;
+    end else if (capture) begin
       prep_blk   <= blk;
       prep_third <= third;
     end

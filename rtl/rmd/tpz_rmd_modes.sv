@@ -4,9 +4,12 @@
 // CTU, and the best modes of the left CTU's right column for the MPMs. A
 // query builds a PU's list as a mode mask in two stages, the proposals in list
 // order and then the first RMD_CAP distinct ones, because the candidates are
-// sorted by cost and mode afterwards anyway. The list is flagged early when
-// the parent's modes alone fill it, since then no neighbour still being scored
-// can change it.
+// sorted by cost and mode afterwards anyway. At most one neighbour, the
+// pending PU, can still be in scoring. We count its best mode as a new one,
+// so the mask holds every mode that is in the list whatever it turns out to
+// be, and at most one mode is missing. That is the pending best mode, or the
+// fallback when the list already holds it. A list missing nothing is flagged
+// early.
 module tpz_rmd_modes
   import tpz_pkg::*;
   import tpz_rmd_pkg::*;
@@ -22,11 +25,18 @@ module tpz_rmd_modes
     input logic              query,
     input logic [DepthW-1:0] query_depth,
     input logic [  PuKW-1:0] query_k,
+    input logic              pending_valid,
+    input logic [DepthW-1:0] pending_depth,
+    input logic [  PuKW-1:0] pending_k,
 
-    output logic                list_valid,
-    output logic [NumModes-1:0] list_mask,
-    output logic                list_early,
-    output logic [NumModes-1:0] list_known,
+    output logic                 list_valid,
+    output logic  [NumModes-1:0] list_mask,
+    output logic                 list_early,
+    output mode_t                list_fallback,
+    output logic  [  DepthW-1:0] list_wait_depth,
+    output logic  [    PuKW-1:0] list_wait_k,
+    output logic                 list_wait_done,
+    output mode_t                list_wait_best,
 
     input  logic [DepthW-1:0]            mpm_depth,
     input  logic [  PuKW-1:0]            mpm_k,
@@ -112,6 +122,7 @@ module tpz_rmd_modes
 
   // Stage 1: proposals in list order
   logic [Proposals-1:0] prop_valid;
+  logic [Proposals-1:0] prop_unknown;
   mode_t [Proposals-1:0] prop_mode;
   logic parent_ok;
 
@@ -142,6 +153,7 @@ module tpz_rmd_modes
     end
 
     prop_valid = '0;
+    prop_unknown = '0;
     prop_mode = '0;
     prop_mode[0] = p0;
     prop_valid[0] = parent_ok;
@@ -179,8 +191,10 @@ module tpz_rmd_modes
       logic [PuIdxW-1:0] index;
       z = interleave(nx[n], ny[n]);
       index = PuBase[query_depth] + PuIdxW'(z);
-      prop_mode[12+n] = best_of(index);
-      prop_valid[12+n] = parent_ok && n_inside[n] && z < query_k && is_searched(index);
+      prop_mode[FirstNeighbour+n] = best_of(index);
+      prop_valid[FirstNeighbour+n] = parent_ok && n_inside[n] && z < query_k && is_searched(index);
+      prop_unknown[FirstNeighbour+n] = parent_ok && n_inside[n] && z < query_k &&
+          !is_searched(index) && pending_valid && pending_depth == query_depth && pending_k == z;
     end
     for (int s = 0; s < 11; s++) begin
       prop_mode[17+s]  = Seeds[s];
@@ -210,9 +224,11 @@ module tpz_rmd_modes
 
   logic s1_valid;
   logic [Proposals-1:0] s1_prop_valid;
+  logic [Proposals-1:0] s1_prop_unknown;
   mode_t [Proposals-1:0] s1_prop_mode;
   logic [RmdCapW-1:0] s1_cap;
-  logic s1_parent_ok;
+  logic [DepthW-1:0] s1_wait_depth;
+  logic [PuKW-1:0] s1_wait_k;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -227,48 +243,58 @@ module tpz_rmd_modes
   always_ff @(posedge clk) begin
     if (query) begin
       s1_prop_valid <= prop_valid;
+      s1_prop_unknown <= prop_unknown;
       s1_prop_mode <= prop_mode;
       s1_cap <= rmd_cap[query_depth];
-      s1_parent_ok <= parent_ok;
+      s1_wait_depth <= pending_depth;
+      s1_wait_k <= pending_k;
     end
   end
 
-  // Stage 2: first distinct proposals up to the cap. Each rank is its own
-  // population count, to keep the ranks off a 28-long carry chain.
+  // Stage 2: first distinct proposals up to the cap, the pending mode counted
+  // as new. Each rank is its own population count, to keep the ranks off a
+  // 28-long carry chain, and a pending mode ahead lowers the cap instead.
   logic [Proposals-1:0] first;
-  logic [Proposals-1:0] taken;
+  logic [Proposals-1:0][4:0] rank;
+  logic [Proposals-1:0][4:0] cap_left;
 
   always_comb begin
     for (int i = 0; i < Proposals; i++) begin
       logic repeated;
+      logic unknown_before;
       repeated = 1'b0;
+      unknown_before = 1'b0;
       for (int j = 0; j < i; j++) begin
         if (s1_prop_valid[j] && s1_prop_mode[j] == s1_prop_mode[i]) repeated = 1'b1;
+        if (s1_prop_unknown[j]) unknown_before = 1'b1;
       end
       first[i] = s1_prop_valid[i] && !repeated;
+      cap_left[i] = 5'(s1_cap) - 5'(unknown_before);
     end
     for (int i = 0; i < Proposals; i++) begin
-      logic [4:0] rank;
-      rank = '0;
-      for (int j = 0; j < i; j++) rank = rank + 5'(first[j]);
-      taken[i] = first[i] && rank < 5'(s1_cap);
+      rank[i] = '0;
+      for (int j = 0; j < i; j++) rank[i] = rank[i] + 5'(first[j]);
     end
   end
 
   always_ff @(posedge clk) begin
     if (s1_valid) begin
       logic [NumModes-1:0] mask;
-      logic [4:0] known_count;
-      mask = '0;
-      known_count = '0;
+      logic early;
+      mask  = '0;
+      early = 1'b1;
+      list_fallback <= '0;
       for (int i = 0; i < Proposals; i++) begin
-        if (taken[i]) mask[s1_prop_mode[i]] = 1'b1;
-        // The parent's modes are in the list whatever the neighbours bring
-        if (i == FirstNeighbour - 1) list_known <= mask;
+        if (first[i] && rank[i] < cap_left[i]) mask[s1_prop_mode[i]] = 1'b1;
+        if (first[i] && rank[i] == cap_left[i]) list_fallback <= s1_prop_mode[i];
+        if (s1_prop_unknown[i] && rank[i] < 5'(s1_cap)) early = 1'b0;
       end
-      for (int i = 0; i < FirstNeighbour; i++) known_count = known_count + 5'(first[i]);
-      list_early <= !s1_parent_ok || known_count >= 5'(s1_cap);
-      list_mask  <= mask;
+      list_mask <= mask;
+      list_early <= early;
+      list_wait_depth <= s1_wait_depth;
+      list_wait_k <= s1_wait_k;
+      list_wait_done <= update && update_depth == s1_wait_depth && update_k == s1_wait_k;
+      list_wait_best <= update_best;
     end
   end
 

@@ -46,11 +46,14 @@ package tpz_rmd_pkg;
   } ctx_t;
 
   // Candidate tag carried beside the beats. A 4x4 beat carries two candidates,
-  // mode in lanes 0-15 and pair_mode in lanes 16-31 when pair is set.
+  // mode in lanes 0-15 and pair_mode in lanes 16-31 when pair is set. The four
+  // 4x4 PUs of an 8x8 CU share two original words, two PUs a word, so sub
+  // picks the word and its half.
   typedef struct packed {
     mode_t mode;
     mode_t pair_mode;
     logic pair;
+    logic [1:0] sub;
     logic [OrdW-1:0] ordinal;
     logic [2:0] log2_size;
     logic [BeatW-1:0] beat;

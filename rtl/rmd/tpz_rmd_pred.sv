@@ -327,7 +327,7 @@ module tpz_rmd_pred
 
   // Original beat, read beside stage 2
   assign orig_rd_en   = s1_valid;
-  assign orig_rd_addr = {s1_tag.third, s1_tag.beat};
+  assign orig_rd_addr = {s1_tag.third, s1_tag.beat | BeatW'(s1_tag.sub[1])};
 
   // Stage 3: interpolation and residual
   always_ff @(posedge clk) begin
@@ -346,7 +346,7 @@ module tpz_rmd_pred
         pred = s2_use_fixed[c] ? s2_fixed[c] : sample_t'(blend >> 5);
         if (s2_tag.log2_size == 3'd2 && c >= 16 && !s2_tag.pair) res[c] <= '0;
         else if (s2_tag.log2_size == 3'd2)
-          res[c] <= $signed({1'b0, orig_rd_data[c%16]}) - $signed({1'b0, pred});
+          res[c] <= $signed({1'b0, orig_rd_data[{s2_tag.sub[0], 4'(c)}]}) - $signed({1'b0, pred});
         else res[c] <= $signed({1'b0, orig_rd_data[c]}) - $signed({1'b0, pred});
       end
     end

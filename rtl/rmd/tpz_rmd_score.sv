@@ -1,12 +1,12 @@
 // Candidate issue and scoring of the rough search
 //
 // We take one block context at a time from the gather and send every mode of
-// the PU's list to the predictor as one or more beats. The next PU may start
-// while the previous one is still being scored, with its whole list when that
-// PU cannot change it, or else with the modes known from its parent first.
-// SATD totals wait in a queue until their PU's MPMs are known, then get the
-// mode rate added and go into the sorted list, whose head is written to the
-// candidate store.
+// the PU's list to the predictor as one or more beats. The next PU starts
+// while the one before it is still being sorted. When its list still lacks
+// that PU's best mode, we issue the rest of the list first and the missing
+// mode last, so the wait overlaps the other candidates. SATD totals wait in a
+// queue until their PU's MPMs are known, then get the mode rate added and go
+// into the sorted list, whose head is written to the candidate store.
 module tpz_rmd_score
   import tpz_pkg::*;
   import tpz_rmd_pkg::*;
@@ -58,8 +58,8 @@ module tpz_rmd_score
   typedef enum logic [2:0] {
     SIdle,
     SList,
-    SRetry,
     SIssue,
+    STail,
     SFinish,
     SDone
   } state_e;
@@ -85,28 +85,34 @@ module tpz_rmd_score
   pu_t [1:0] flight;
   logic [1:0] flight_count;
   logic update;
-  logic older_is_parent;
+  pu_t sorting;
   logic take_finish;
   logic take_first;
   logic take_next;
   logic first_allowed;
 
-  assign older_is_parent = ctx.block.depth == flight[0].depth + 3'd1
-      && (ctx.block.pu_k >> 2) == flight[0].pu_k;
+  function automatic logic parent_of(input logic [DepthW-1:0] depth, input logic [PuKW-1:0] pu_k,
+                                     input pu_t pu);
+    return depth == pu.depth + 3'd1 && (pu_k >> 2) == pu.pu_k;
+  endfunction
 
-  // A new PU may start while one older PU is scored, unless that PU is its
-  // parent. In the cycle the older PU is written the mode memory forwards it.
+  // A new PU may start while up to two older PUs are in flight, the oldest
+  // being written in this cycle, unless the one that stays is its parent.
   // 4x4 results leave the SATD earlier than the others, so a change between
-  // 4x4 and larger blocks waits until the older PU has left.
+  // 4x4 and larger blocks waits until the older PUs have left.
   logic size_change;
+  logic parent_older;
+  logic parent_younger;
 
+  assign parent_older = parent_of(ctx.block.depth, ctx.block.pu_k, flight[0]);
+  assign parent_younger = parent_of(ctx.block.depth, ctx.block.pu_k, flight[1]);
   assign size_change = (ctx.block.log2_size == 3'd2) != (block.log2_size == 3'd2);
 
   always_comb begin
     case (flight_count)
       2'd0: first_allowed = 1'b1;
-      2'd1: first_allowed = update || (!older_is_parent && !size_change);
-      default: first_allowed = 1'b0;
+      2'd1: first_allowed = update || (!parent_older && !size_change);
+      default: first_allowed = update && !parent_younger && !size_change;
     endcase
   end
 
@@ -131,77 +137,39 @@ module tpz_rmd_score
     end
   end
 
-  // List of the PU
-  logic query;
-  logic retry;
-  logic list_valid;
-  logic [NumModes-1:0] list_mask;
-  logic list_early;
-  logic [NumModes-1:0] list_known;
-  logic list_dependent;
-  logic list_usable;
-  logic known_only;
-  logic [NumModes-1:0] issued;
-  logic [NumModes-1:0] pu_mask;
-  logic [DepthW-1:0] query_depth;
-  logic [PuKW-1:0] query_k;
-  pu_t sorting;
+  // The youngest PU in flight that is not written in this cycle. Its best
+  // mode is the only one a new list can still be missing.
+  logic pending_valid;
+  pu_t  pending;
+
+  assign pending_valid = flight_count == 2'd2 || (flight_count == 2'd1 && !update);
+  assign pending = (flight_count == 2'd2) ? flight[1] : flight[0];
+
+  // Sorting PU and its MPMs
   pu_t activate_pu;
   logic [2:0][ModeW-1:0] activate_mpm;
   mode_t [MaxRdoCands-1:0] sort_modes;
   logic [CountW-1:0] sort_count;
 
-  // The list is asked for ahead, while the previous block is issued, unless
-  // its parent is still in flight. A list built while an older PU of the same
-  // depth is in flight counts only when it is complete without that PU.
-  // Otherwise it is built again once that PU is written.
+  // List of the PU, asked for ahead while the previous block is issued, or
+  // when the PU is taken
+  logic query;
+  logic list_valid;
+  logic [NumModes-1:0] list_mask;
+  logic list_early;
+  mode_t list_fallback;
+  pu_t list_wait;
+  logic list_wait_done;
+  mode_t list_wait_best;
   logic parent_flying;
-  logic same_depth_flying;
   logic prefetch;
   logic prefetched;
-  logic held;
-  logic [NumModes-1:0] held_mask;
-  logic [NumModes-1:0] held_known;
-  logic held_early;
-  logic list_in_valid;
-  logic [NumModes-1:0] list_in_mask;
-  logic [NumModes-1:0] list_in_known;
-  logic list_in_early;
 
-  // Only the left, above, above-left, above-right and below-left PUs enter a list
-  function automatic logic neighbour(input logic [PuKW-1:0] pu_k, input logic [PuKW-1:0] other_k);
-    logic signed [4:0] dx;
-    logic signed [4:0] dy;
-    dx = 5'({other_k[6], other_k[4], other_k[2], other_k[0]})
-        - 5'({pu_k[6], pu_k[4], pu_k[2], pu_k[0]});
-    dy = 5'({other_k[7], other_k[5], other_k[3], other_k[1]})
-        - 5'({pu_k[7], pu_k[5], pu_k[3], pu_k[1]});
-    return (dx == -5'sd1 && dy >= -5'sd1 && dy <= 5'sd1)
-        || (dy == -5'sd1 && dx >= 5'sd0 && dx <= 5'sd1);
-  endfunction
-
-  always_comb begin
-    parent_flying = 1'b0;
-    same_depth_flying = 1'b0;
-    for (int i = 0; i < 2; i++) begin
-      if (2'(i) < flight_count) begin
-        if (ctx.block.depth == flight[i].depth + 3'd1
-            && (ctx.block.pu_k >> 2) == flight[i].pu_k) begin
-          parent_flying = 1'b1;
-        end
-        if (ctx.block.depth == flight[i].depth && neighbour(ctx.block.pu_k, flight[i].pu_k)) begin
-          same_depth_flying = 1'b1;
-        end
-      end
-    end
-  end
-
-  assign prefetch = state == SIssue && !known_only && !take_first && ctx_valid && !ctx.block.finish
-      && ctx.block.first && !prefetched && !parent_flying;
-  assign retry = state == SRetry && (flight_count == 2'd1 || update);
-  assign query = prefetch || (take_first && !prefetched) || retry;
-  assign query_depth = retry ? block.depth : ctx.block.depth;
-  assign query_k = retry ? block.pu_k : ctx.block.pu_k;
+  assign parent_flying = pending_valid && parent_of(ctx.block.depth, ctx.block.pu_k, pending);
+  assign prefetch = (state == SIssue || state == STail) && !take_first && ctx_valid
+      && !ctx.block.finish && ctx.block.first && !prefetched && !parent_flying
+      && (flight_count == 2'd1 || update);
+  assign query = prefetch || (take_first && !prefetched);
 
   always_ff @(posedge clk) begin
     if (!rst_n) prefetched <= 1'b0;
@@ -209,32 +177,45 @@ module tpz_rmd_score
     else if (prefetch) prefetched <= 1'b1;
   end
 
-  always_ff @(posedge clk) begin
-    if (prefetch) list_dependent <= same_depth_flying;
-    else if (take_first && !prefetched) begin
-      list_dependent <= flight_count == 2'd1 && !update && same_depth_flying;
-    end else if (retry) list_dependent <= 1'b0;
-  end
+  function automatic logic written_now(input pu_t pu);
+    return update && sorting == pu;
+  endfunction
 
-  // A list that arrives before its PU is taken is held
+  // A list that arrives before its PU is taken is held, and keeps watching
+  // for the best mode it waits for. The PU starts from the held list when it
+  // is taken, which keeps the hold off the issue path.
+  logic held;
+  logic [NumModes-1:0] held_mask;
+  logic held_early;
+  mode_t held_fallback;
+  pu_t held_wait;
+  logic held_wait_done;
+  mode_t held_wait_best;
+  logic take_held;
+  logic take_arriving;
+
+  assign take_held = take_first && held;
+  assign take_arriving = take_first && !held && list_valid && state != SList;
+
   always_ff @(posedge clk) begin
     if (!rst_n) held <= 1'b0;
-    else if (start || (state == SList && held)) held <= 1'b0;
+    else if (start || take_first) held <= 1'b0;
     else if (list_valid && state != SList) held <= 1'b1;
   end
 
   always_ff @(posedge clk) begin
     if (list_valid && state != SList) begin
-      held_mask  <= list_mask;
-      held_known <= list_known;
+      held_mask <= list_mask;
       held_early <= list_early;
+      held_fallback <= list_fallback;
+      held_wait <= list_wait;
+      held_wait_done <= list_wait_done || written_now(list_wait);
+      held_wait_best <= list_wait_done ? list_wait_best : sort_modes[0];
+    end else if (held && !held_wait_done && written_now(held_wait)) begin
+      held_wait_done <= 1'b1;
+      held_wait_best <= sort_modes[0];
     end
   end
-
-  assign list_in_valid = held || list_valid;
-  assign list_in_mask  = held ? held_mask : list_mask;
-  assign list_in_known = held ? held_known : list_known;
-  assign list_in_early = held ? held_early : list_early;
 
   tpz_rmd_modes u_modes (
       .clk              (clk),
@@ -244,12 +225,19 @@ module tpz_rmd_score
       .left_ctu         (left_ctu),
       .rmd_cap          (rmd_cap),
       .query            (query),
-      .query_depth      (query_depth),
-      .query_k          (query_k),
+      .query_depth      (ctx.block.depth),
+      .query_k          (ctx.block.pu_k),
+      .pending_valid    (pending_valid),
+      .pending_depth    (pending.depth),
+      .pending_k        (pending.pu_k),
       .list_valid       (list_valid),
       .list_mask        (list_mask),
       .list_early       (list_early),
-      .list_known       (list_known),
+      .list_fallback    (list_fallback),
+      .list_wait_depth  (list_wait.depth),
+      .list_wait_k      (list_wait.pu_k),
+      .list_wait_done   (list_wait_done),
+      .list_wait_best   (list_wait_best),
       .mpm_depth        (activate_pu.depth),
       .mpm_k            (activate_pu.pu_k),
       .mpm              (activate_mpm),
@@ -261,39 +249,73 @@ module tpz_rmd_score
       .update_has_second(sort_count > CountW'(1))
   );
 
+  // List of the current PU. A list that is not early misses one mode, the
+  // tail, which is known once the PU it waits for is written. The tail is
+  // that PU's best mode, or the fallback when the list already holds it.
+  logic [NumModes-1:0] pu_mask;
+  logic pu_early;
+  mode_t pu_fallback;
+  pu_t pu_wait;
+  logic pu_wait_done;
+  mode_t pu_wait_best;
+  logic tail_ready;
+  mode_t tail_best;
+  mode_t tail_now;
+  mode_t tail_mode;
+
   always_ff @(posedge clk) begin
-    if (state == SList && list_in_valid) pu_mask <= list_in_mask;
-    if (take_first) issued <= '0;
-    else if (state == SList && list_in_valid && !list_usable) issued <= list_in_known;
+    if (take_held) begin
+      pu_mask <= held_mask;
+      pu_early <= held_early;
+      pu_fallback <= held_fallback;
+      pu_wait <= held_wait;
+      pu_wait_done <= held_wait_done || written_now(held_wait);
+      pu_wait_best <= held_wait_done ? held_wait_best : sort_modes[0];
+    end else if (take_arriving || (state == SList && list_valid)) begin
+      pu_mask <= list_mask;
+      pu_early <= list_early;
+      pu_fallback <= list_fallback;
+      pu_wait <= list_wait;
+      pu_wait_done <= list_wait_done || written_now(list_wait);
+      pu_wait_best <= list_wait_done ? list_wait_best : sort_modes[0];
+    end else if (!pu_wait_done && written_now(pu_wait)) begin
+      pu_wait_done <= 1'b1;
+      pu_wait_best <= sort_modes[0];
+    end
   end
 
-  // Issue: modes in ascending order, beats of each mode in raster order
-  logic [NumModes-1:0] pending;
+  assign tail_ready = pu_wait_done || written_now(pu_wait);
+  assign tail_best  = pu_wait_done ? pu_wait_best : sort_modes[0];
+  assign tail_now   = pu_mask[tail_best] ? pu_fallback : tail_best;
+
+  // Issue: modes in ascending order, beats of each mode in raster order, and
+  // the tail last. A 4x4 beat carries the two lowest pending modes, so a
+  // waiting 4x4 list keeps an odd mode back to go with the tail.
+  logic [NumModes-1:0] modes_left;
   logic [NumModes-1:0] mask_now;
+  logic waiting_now;
+  logic block_4x4;
   logic issuing;
   logic [BeatW:0] beat;
   logic [OrdW-1:0] ordinal;
   mode_t mode;
   mode_t pair_mode;
   logic pair;
+  logic [NumModes-1:0] after_first;
   logic [NumModes-1:0] mask_left;
   logic [BeatW:0] beat_count;
-  logic mode_last;
   logic beat_last;
+  logic [5:0] mode_count;
+  logic [5:0] group_need;
+  logic group_ready;
+  logic rest_done;
+  logic tail_beat;
 
-  // Issue starts in the cycle the list arrives
-  assign list_usable = list_in_early || !list_dependent;
-  assign issuing = state == SIssue || (state == SList && list_in_valid);
+  assign block_4x4 = block.log2_size == 3'd2;
+  assign mask_now = (state == SList) ? list_mask : modes_left;
+  assign waiting_now = (state == SList) ? !list_early : !pu_early;
 
   always_comb begin
-    if (state != SList) mask_now = pending;
-    else if (list_usable) mask_now = list_in_mask & ~issued;
-    else mask_now = list_in_known;
-  end
-
-  // A 4x4 beat carries the two lowest pending modes
-  always_comb begin
-    logic [NumModes-1:0] after_first;
     mode = '0;
     for (int m = NumModes - 1; m >= 0; m--) begin
       if (mask_now[m]) mode = 6'(m);
@@ -303,18 +325,41 @@ module tpz_rmd_score
     for (int m = NumModes - 1; m >= 0; m--) begin
       if (after_first[m]) pair_mode = 6'(m);
     end
-    pair = block.log2_size == 3'd2 && after_first != '0;
+    pair = block_4x4 && after_first != '0;
     mask_left = pair ? after_first & ~(NumModes'(1) << pair_mode) : after_first;
-    mode_last = mask_left == '0;
     beat_count = beats_of(block.log2_size);
     beat_last = beat == beat_count - 1'b1;
+
+    // Counted from the mask itself to keep these flags off the two encoders.
+    // A group starts only with modes to spare for the tail beat.
+    mode_count = '0;
+    for (int m = 0; m < NumModes; m++) mode_count = mode_count + 6'(mask_now[m]);
+    group_need  = (waiting_now && block_4x4) ? 6'd2 : 6'd1;
+    group_ready = beat != '0 || mode_count >= group_need;
+    rest_done   = mode_count <= group_need + 6'(block_4x4);
+
+    // Tail beat: a kept 4x4 mode with the tail as its pair, or the tail alone
+    tail_beat   = state == STail;
+    if (tail_beat) begin
+      if (block_4x4 && modes_left != '0) begin
+        pair = 1'b1;
+        pair_mode = (beat == '0) ? tail_now : tail_mode;
+      end else begin
+        pair = 1'b0;
+        mode = (beat == '0) ? tail_now : tail_mode;
+      end
+    end
   end
+
+  assign issuing = ((state == SIssue || (state == SList && list_valid)) && group_ready)
+      || (state == STail && (beat != '0 || tail_ready));
 
   always_comb begin
     pred_tag = '0;
     pred_tag.mode = mode;
     pred_tag.pair_mode = pair_mode;
     pred_tag.pair = pair;
+    pred_tag.sub = block_4x4 ? block.pu_k[1:0] : 2'd0;
     pred_tag.ordinal = ordinal;
     pred_tag.log2_size = block.log2_size;
     pred_tag.beat = BeatW'(beat);
@@ -327,16 +372,19 @@ module tpz_rmd_score
   end
 
   assign pred_valid = issuing;
-  assign block_end = issuing && mode_last && beat_last
-      && !(state == SList ? !list_usable : known_only);
+  assign block_end = issuing && beat_last && (tail_beat || (rest_done && !waiting_now));
   assign pred_plain = plain;
   assign pred_smooth = smooth;
   assign pred_dc = dc;
 
   always_ff @(posedge clk) begin
+    if (state == STail && beat == '0) tail_mode <= tail_now;
+  end
+
+  always_ff @(posedge clk) begin
     if (!rst_n) begin
       state <= SIdle;
-      pending <= '0;
+      modes_left <= '0;
       beat <= '0;
       ordinal <= '0;
     end else if (start) begin
@@ -344,17 +392,27 @@ module tpz_rmd_score
     end else begin
       case (state)
         SIdle:   if (take_finish) state <= SFinish;
-        SRetry:  if (retry) state <= SList;
         SList, SIssue: begin
+          if (state == SList && list_valid) begin
+            state <= (!list_early && !group_ready) ? STail : SIssue;
+            modes_left <= list_mask;
+          end
           if (issuing) begin
-            state   <= SIssue;
-            pending <= mask_now;
-            if (state == SList) known_only <= !list_usable;
             if (beat_last) begin
               beat <= '0;
               ordinal <= ordinal + OrdW'(1);
-              pending <= mask_left;
-              if (mode_last) state <= (state == SList ? !list_usable : known_only) ? SRetry : SIdle;
+              modes_left <= mask_left;
+              if (rest_done) state <= waiting_now ? STail : SIdle;
+            end else beat <= beat + 1'b1;
+          end else if (state == SIssue && !group_ready) begin
+            state <= STail;
+          end
+        end
+        STail: begin
+          if (issuing) begin
+            if (beat_last) begin
+              beat  <= '0;
+              state <= SIdle;
             end else beat <= beat + 1'b1;
           end
         end
@@ -366,10 +424,16 @@ module tpz_rmd_score
       if (take_first || take_next) begin
         beat <= '0;
         ordinal <= '0;
-        if (take_first) state <= SList;
+        if (take_held) begin
+          modes_left <= held_mask;
+          state <= SIssue;
+        end else if (take_arriving) begin
+          modes_left <= list_mask;
+          state <= SIssue;
+        end else if (take_first) state <= SList;
         else begin
-          pending <= pu_mask;
-          state   <= SIssue;
+          modes_left <= pu_mask;
+          state <= SIssue;
         end
       end
     end

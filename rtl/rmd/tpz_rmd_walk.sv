@@ -2,8 +2,10 @@
 //
 // We step through every PU of depths 0 to 4 at one per cycle and emit the
 // blocks of those the search covers, a 64x64 PU as its four 32x32 quadrants.
-// Whether a PU is searched depends only on the picture size and the depth
-// limits, so the walk can run ahead of the scoring side.
+// The four 4x4 PUs of an 8x8 CU go out as one block, named by the first of
+// them, which the gather splits again. Whether a PU is searched depends only
+// on the picture size and the depth limits, so the walk can run ahead of the
+// scoring side.
 module tpz_rmd_walk
   import tpz_pkg::*;
   import tpz_rmd_pkg::*;
@@ -62,7 +64,7 @@ module tpz_rmd_walk
     x4 = {z_first[6], z_first[4], z_first[2], z_first[0]};
     y4 = {z_first[7], z_first[5], z_first[3], z_first[1]};
     size = (depth == 3'd4) ? 7'd4 : 7'(7'd64 >> depth);
-    last_k = (depth == 3'd4) ? 8'd255 : PuKW'((1 << (2 * depth)) - 1);
+    last_k = (depth == 3'd4) ? 8'd252 : PuKW'((1 << (2 * depth)) - 1);
 
     self_inside = fits(ctu_x, ctu_y, x4, y4, size, width, height);
     parent_inside = fits(
@@ -146,7 +148,7 @@ module tpz_rmd_walk
         else if (pu_k == last_k) begin
           depth <= depth + 3'd1;
           pu_k  <= '0;
-        end else pu_k <= pu_k + PuKW'(1);
+        end else pu_k <= pu_k + ((depth == 3'd4) ? PuKW'(4) : PuKW'(1));
       end
     end
   end

@@ -49,4 +49,29 @@ LaneResult code_lane_job(const LaneJob& job, const Tables& tables) {
   return result;
 }
 
+std::vector<int> loop_references(const std::vector<int>& refs, const std::array<const LoopEdges*, kLoopUnits>& splice,
+                                 const std::array<bool, kLoopUnits>& avail, int bit_depth) {
+  constexpr int kUnitStart[kLoopUnits + 1] = {0, 4, 8, 9, 13, 17};
+  if (refs.size() != size_t(kUnitStart[kLoopUnits])) throw std::invalid_argument("4x4 references need 17 samples");
+
+  // Splice
+  std::vector<int> spliced(refs);
+  for (int unit = 0; unit < kLoopUnits; ++unit) {
+    const LoopEdges* edges = splice[unit];
+    if (!edges) continue;
+    for (int k = kUnitStart[unit]; k < kUnitStart[unit + 1]; ++k) {
+      const int offset = k - kUnitStart[unit];
+      if (unit < 2) spliced[k] = edges->right[3 - offset];
+      else if (unit == 2) spliced[k] = edges->bottom[3];
+      else spliced[k] = edges->bottom[offset];
+    }
+  }
+
+  // Substitution
+  std::vector<bool> available(spliced.size());
+  for (int unit = 0; unit < kLoopUnits; ++unit)
+    for (int k = kUnitStart[unit]; k < kUnitStart[unit + 1]; ++k) available[k] = avail[unit];
+  return substitute_references(spliced, available, bit_depth);
+}
+
 }  // namespace tpz

@@ -87,4 +87,21 @@ struct LaneResult {
 
 LaneResult code_lane_job(const LaneJob& job, const Tables& tables);
 
+// 4x4 loop: the five reference units of a 4x4 luma block in substitution order (below-left, left, corner,
+// above, above-right), refs[0..3], refs[4..7], refs[8], refs[9..12] and refs[13..16]
+constexpr int kLoopUnits = 5;
+
+// Edges of an earlier 4x4 reconstruction that a later block takes as references
+struct LoopEdges {
+  std::array<int, 4> right{};   // column x = 3, top to bottom
+  std::array<int, 4> bottom{};  // row y = 3, left to right
+};
+
+// References of a 4x4 luma block after splicing and substitution. Unit u is taken from splice[u] where that is
+// set (the left units from its right column, the upper units from its bottom row, the corner from its
+// bottom-right sample) and is otherwise left as refs holds it. Every unit whose avail bit is clear is then
+// substituted.
+std::vector<int> loop_references(const std::vector<int>& refs, const std::array<const LoopEdges*, kLoopUnits>& splice,
+                                 const std::array<bool, kLoopUnits>& avail, int bit_depth);
+
 }  // namespace tpz

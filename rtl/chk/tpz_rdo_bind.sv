@@ -22,9 +22,18 @@ bind tpz_rdo tpz_rdo_chk u_rdo_chk (
     .commit_done({commit1.done, commit0.done}),
     .fs_en({fs_wr1.en, fs_wr0.en}),
     .fs_half({fs_wr1.half, fs_wr0.half}),
+    .block_take({u_lane1.accept, u_lane0.accept}),
     .first_beat({
       u_lane1.pred_beat.valid && u_lane1.pred_beat.first,
       u_lane0.pred_beat.valid && u_lane0.pred_beat.first
     }),
-    .block_done({u_lane1.recon_done, u_lane0.recon_done})
+    .block_done({u_lane1.recon_done, u_lane0.recon_done}),
+    .loop_first_beat({u_lane1.u_loop.pred_beat.valid, u_lane0.u_loop.pred_beat.valid}),
+    .loop_done({u_lane1.u_loop.recon_done, u_lane0.u_loop.recon_done}),
+    .read_clash({
+      u_lane1.block_cache_req.valid && u_lane1.loop_cache_req.valid,
+      u_lane0.block_cache_req.valid && u_lane0.loop_cache_req.valid
+    }),
+    .borrow({u_lane1.loop_out.borrow.valid, u_lane0.loop_out.borrow.valid}),
+    .lend({u_lane1.loop_out.lend, u_lane0.loop_out.lend})
 );

@@ -25,14 +25,21 @@ module tpz_rdo_chk
     input logic      [NumLanes-1:0] commit_done,
     input logic      [NumLanes-1:0] fs_en,
     input logic      [NumLanes-1:0] fs_half,
+    input logic      [NumLanes-1:0] block_take,
     input logic      [NumLanes-1:0] first_beat,
-    input logic      [NumLanes-1:0] block_done
+    input logic      [NumLanes-1:0] block_done,
+    input logic      [NumLanes-1:0] loop_first_beat,
+    input logic      [NumLanes-1:0] loop_done,
+    input logic      [NumLanes-1:0] read_clash,
+    input logic      [NumLanes-1:0] borrow,
+    input logic      [NumLanes-1:0] lend
 );
 
   localparam int unsigned CountW = $clog2(CtxDepth + 1);
   localparam int unsigned PtrW = $clog2(CtxDepth);
   localparam int unsigned NumIds = 1 << JobIdW;
   localparam int unsigned CommitDepth = 4;
+  localparam int unsigned LoopPtrW = $clog2(LoopCtxDepth);
 
   logic ctu_take;
   logic [NumLanes-1:0] job_take;
@@ -77,12 +84,15 @@ module tpz_rdo_chk
     logic [PtrW-1:0] accept_ptr;
     logic [PtrW-1:0] first_ptr;
     logic [PtrW-1:0] done_ptr;
+    logic [31:0] loop_first_at[LoopCtxDepth];
+    logic [LoopPtrW-1:0] loop_first_ptr;
+    logic [LoopPtrW-1:0] loop_done_ptr;
     commit_t commit_fifo[CommitDepth];
     logic [$clog2(CommitDepth)-1:0] commit_head;
     logic [$clog2(CommitDepth)-1:0] commit_tail;
     logic [$clog2(CommitDepth+1)-1:0] commits_open;
 
-    // Jobs in flight by ID, and in issue order through the lane's pipeline
+    // Jobs in flight by ID, and in issue order through each path of the lane
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         outstanding <= '0;
@@ -94,12 +104,23 @@ module tpz_rdo_chk
         if (job_take[lane]) outstanding[job[lane].id] <= 1'b1;
         if (result_take[lane]) outstanding[result[lane].id] <= 1'b0;
         in_flight <= in_flight + CountW'(job_take[lane]) - CountW'(result_take[lane]);
-        if (job_take[lane]) accept_ptr <= accept_ptr + PtrW'(1);
+        if (block_take[lane]) accept_ptr <= accept_ptr + PtrW'(1);
         if (first_beat[lane]) first_ptr <= first_ptr + PtrW'(1);
         if (block_done[lane]) done_ptr <= done_ptr + PtrW'(1);
       end
-      if (job_take[lane]) size_fifo[accept_ptr] <= job[lane].log2_size;
+      if (block_take[lane]) size_fifo[accept_ptr] <= job[lane].log2_size;
       if (first_beat[lane]) first_at[first_ptr] <= now;
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        loop_first_ptr <= '0;
+        loop_done_ptr  <= '0;
+      end else begin
+        if (loop_first_beat[lane]) loop_first_ptr <= loop_first_ptr + LoopPtrW'(1);
+        if (loop_done[lane]) loop_done_ptr <= loop_done_ptr + LoopPtrW'(1);
+      end
+      if (loop_first_beat[lane]) loop_first_at[loop_first_ptr] <= now;
     end
 
     // Commits open on this lane, oldest first
@@ -140,6 +161,10 @@ module tpz_rdo_chk
     a_job_chroma_size: assert property (@(posedge clk) disable iff (!rst_n)
         job_take[lane] && job[lane].comp != CompY |-> job[lane].log2_size != 3'd5
             || (job[lane].x4 == '0 && job[lane].y4 == '0));
+    a_loop_size: assert property (@(posedge clk) disable iff (!rst_n)
+        job_take[lane] && job[lane].loop |-> job[lane].log2_size == 3'd2);
+    a_block_take: assert property (@(posedge clk) disable iff (!rst_n)
+        block_take[lane] |-> job_take[lane] && !job[lane].loop);
 
     // Every accepted job gives exactly one result with its ID
     a_id_free: assert property (@(posedge clk) disable iff (!rst_n)
@@ -149,11 +174,20 @@ module tpz_rdo_chk
     a_no_overflow: assert property (@(posedge clk) disable iff (!rst_n)
         in_flight <= CountW'(CtxDepth));
 
-    // First prediction beat to result within the lane latency of the size
+    // First prediction beat to the end of the block within the lane latency of
+    // the size, on either path
     a_latency: assert property (@(posedge clk) disable iff (!rst_n)
         block_done[lane]
         |-> now + 32'(ResultLatency) - first_at[done_ptr]
             <= 32'(lane_latency(size_fifo[done_ptr])));
+    a_loop_latency: assert property (@(posedge clk) disable iff (!rst_n)
+        loop_done[lane] |-> now - loop_first_at[loop_done_ptr] <= 32'(LaneLatency4x4));
+
+    // One cache read a cycle per lane, and a lane lends its port only when asked
+    a_read_clash: assert property (@(posedge clk) disable iff (!rst_n)
+        !read_clash[lane]);
+    a_lend_asked: assert property (@(posedge clk) disable iff (!rst_n)
+        lend[lane] |-> borrow[NumLanes-1-lane]);
 
     // Commits finish in order, each with its last final store write
     a_done_open: assert property (@(posedge clk) disable iff (!rst_n)
@@ -176,21 +210,47 @@ module tpz_rdo_chk
   cover property (@(posedge clk) disable iff (!rst_n)
       g_lane[0].in_flight != '0 && g_lane[1].in_flight != '0);
 
-  // Source slot: reads name only the slot being filled, it goes back once, and no
-  // job is taken while a fill runs
-  logic  held;
-  slot_t held_slot;
+  // Loop jobs beside a block in flight, and both lanes taking loop jobs
+  c_loop_beside_block :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      job_take[0] && job[0].loop && g_lane[0].accept_ptr != g_lane[0].done_ptr);
 
+  c_loop_both_lanes :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      job_take[0] && job[0].loop && job_take[1] && job[1].loop);
+
+  c_lane0_lends :
+  cover property (@(posedge clk) disable iff (!rst_n) lend[0]);
+
+  c_lane1_lends :
+  cover property (@(posedge clk) disable iff (!rst_n) lend[1]);
+
+  // Source slot: reads name only the slot being filled and it goes back once.
+  // The k-th CTU start fills cache half k mod 2, and no job is taken for a half
+  // whose fill has not finished.
+  logic held;
+  slot_t held_slot;
   logic fill_half;
-  always_ff @(posedge clk) begin
-    if (!rst_n) fill_half <= 1'b1;
-    else if (ctu_take) fill_half <= !fill_half;
-  end
+  logic [1:0] filled;
+
   always_ff @(posedge clk) begin
     if (!rst_n) held <= 1'b0;
     else if (ctu_take) held <= 1'b1;
     else if (release_valid) held <= 1'b0;
     if (ctu_take) held_slot <= ctu_desc.slot;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fill_half <= 1'b1;
+      filled <= '0;
+    end else begin
+      if (release_valid) filled[fill_half] <= 1'b1;
+      if (ctu_take) begin
+        fill_half <= !fill_half;
+        filled[!fill_half] <= 1'b0;
+      end
+    end
   end
 
   // verilog_format: off
@@ -200,8 +260,10 @@ module tpz_rdo_chk
       src_en |-> held && src_slot == held_slot);
   a_read_range: assert property (@(posedge clk) disable iff (!rst_n)
       src_en |-> src_addr < SrcAddrW'(SrcWords));
-  a_no_job_in_fill: assert property (@(posedge clk) disable iff (!rst_n)
-      (job_take[0] && job[0].ctu == fill_half) || (job_take[1] && job[1].ctu == fill_half) |-> !held || release_valid);
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_half
+    a_half_filled: assert property (@(posedge clk) disable iff (!rst_n)
+        job_take[lane] |-> filled[job[lane].ctu] || (release_valid && job[lane].ctu == fill_half));
+  end
   // verilog_format: on
 
 endmodule

@@ -9,6 +9,10 @@ rtl/rdo/tpz_rdo_rate.sv
 rtl/rdo/tpz_rdo_recon.sv
 rtl/rdo/tpz_rdo_scratch.sv
 rtl/rdo/tpz_rdo_pred.sv
+rtl/rdo/tpz_rdo_qp.sv
+rtl/rdo/tpz_rdo_splice.sv
+rtl/rdo/tpz_rdo_pred4.sv
+rtl/rdo/tpz_rdo_loop.sv
 rtl/rdo/tpz_rdo_cache.sv
 rtl/rdo/tpz_rdo_lane.sv
 rtl/rdo/tpz_rdo.sv

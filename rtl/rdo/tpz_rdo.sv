@@ -77,7 +77,9 @@ module tpz_rdo
       .read_data  (cache_data)
   );
 
-  tpz_rdo_lane u_lane0 (
+  tpz_rdo_lane #(
+      .LaneIndex(1'b0)
+  ) u_lane0 (
       .clk        (clk),
       .rst_n      (rst_n),
       .cfg        (cfg),
@@ -93,7 +95,9 @@ module tpz_rdo
       .loop_in    (loop_link[1])
   );
 
-  tpz_rdo_lane u_lane1 (
+  tpz_rdo_lane #(
+      .LaneIndex(1'b1)
+  ) u_lane1 (
       .clk        (clk),
       .rst_n      (rst_n),
       .cfg        (cfg),

@@ -3,10 +3,14 @@
 // buffers and commit port. Every stage has a fixed latency for a block size, so
 // a job never stalls once accepted. We space accepts so that the beats of two
 // jobs never meet in any stage, which lets jobs of every size follow each other.
+// Loop jobs take their own 4x4 path beside it and share only the job port, the
+// cache read, the result port and the commit port.
 module tpz_rdo_lane
   import tpz_pkg::*;
   import tpz_rdo_pkg::*;
-(
+#(
+    parameter bit LaneIndex = 1'b0
+) (
     input  logic                                clk,
     input  logic                                rst_n,
            tpz_cfg_if.unit                      cfg,
@@ -19,18 +23,15 @@ module tpz_rdo_lane
     input  sample_t             [BeatElems-1:0] cache_data,
     output logic                [          1:0] region_busy,
     output loop_link_t                          loop_out,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  loop_link_t                          loop_in
-    /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  // Cache half of the offered job
+  // Cache half and path of the offered job
   logic job_region;
+  logic job_loop;
 
   assign job_region = job.job.ctu;
-
-  // Loop store not built yet
-  assign loop_out = '0;
+  assign job_loop   = job.job.loop;
 
   localparam int unsigned CountW = $clog2(CtxDepth + 1);
   localparam int unsigned TailW = 8;
@@ -52,6 +53,10 @@ module tpz_rdo_lane
   logic [CountW-1:0] ctx_count;
   logic accept;
   logic pop;
+  logic loop_take;
+  logic loop_can_take;
+  logic job_spliced;
+  logic splice_ready;
 
   always_comb begin
     job_beats = block_beats(job.job.log2_size);
@@ -60,12 +65,14 @@ module tpz_rdo_lane
       3'd5: job_span = {job_beats, 1'b0} + TailW'(LaneWideExtra + LaneShortGain - 2);
       default: job_span = {job_beats, 1'b0} + TailW'(LaneShortGain - 2);
     endcase
-    job_tail  = TailW'(job_beats) + job_span - TailW'(1);
+    job_tail = TailW'(job_beats) + job_span - TailW'(1);
   end
 
-  assign job.ready = half_ready[job_region] && spacing == '0 && tail <= job_span
-      && ctx_count < CountW'(CtxDepth);
-  assign accept = job.valid && job.ready;
+  assign job.ready = half_ready[job_region] && (job_loop ? loop_can_take
+      : spacing == '0 && tail <= job_span && ctx_count < CountW'(CtxDepth)
+        && (!job_spliced || splice_ready));
+  assign accept = job.valid && job.ready && !job_loop;
+  assign loop_take = job.valid && job.ready && job_loop;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -127,104 +134,75 @@ module tpz_rdo_lane
     end
   end
 
-  // Quantizer settings: Qp' from QpY, chroma mapping and bit depth
-  typedef struct packed {
-    logic valid;
-    ctx_t ctx;
-    logic chroma;
-    logic bit_depth_10;
-    logic [2:0] log2_size;
-  } par_stage_t;
+  // Quantizer settings
+  logic par_valid;
+  ctx_t par_ctx;
+  quant_par_t par_quant;
+  dequant_par_t par_dequant;
 
-  par_stage_t par_stage_q[4];
-  logic signed [6:0] qp_sum_q;
-  logic signed [6:0] qpi_q;
-  logic [5:0] qp_prime_q;
-  logic [3:0] per_q;
+  tpz_rdo_qp u_qp (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .valid_in       (accept),
+      .ctx_in         (alloc_ctx),
+      .comp_in        (job.job.comp),
+      .qp_in          (job.job.qp),
+      .bit_depth_10_in(job_bit_depth_10),
+      .cb_offset_in   (job_cb_offset),
+      .cr_offset_in   (job_cr_offset),
+      .log2_size_in   (job.job.log2_size),
+      .valid_out      (par_valid),
+      .ctx_out        (par_ctx),
+      .quant_out      (par_quant),
+      .dequant_out    (par_dequant)
+  );
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int stage = 0; stage < 4; stage++) par_stage_q[stage].valid <= 1'b0;
-    end else begin
-      par_stage_q[0].valid <= accept;
-      for (int stage = 1; stage < 4; stage++) begin
-        par_stage_q[stage].valid <= par_stage_q[stage-1].valid;
-      end
-    end
-    par_stage_q[0].ctx <= alloc_ctx;
-    par_stage_q[0].chroma <= job.job.comp != CompY;
-    par_stage_q[0].bit_depth_10 <= job_bit_depth_10;
-    par_stage_q[0].log2_size <= job.job.log2_size;
-    for (int stage = 1; stage < 4; stage++) begin
-      par_stage_q[stage].ctx <= par_stage_q[stage-1].ctx;
-      par_stage_q[stage].chroma <= par_stage_q[stage-1].chroma;
-      par_stage_q[stage].bit_depth_10 <= par_stage_q[stage-1].bit_depth_10;
-      par_stage_q[stage].log2_size <= par_stage_q[stage-1].log2_size;
+    if (par_valid) begin
+      quant_par[par_ctx]   <= par_quant;
+      dequant_par[par_ctx] <= par_dequant;
     end
   end
 
-  logic signed [6:0] chroma_offset;
-  logic signed [6:0] qpi_low;
-  logic signed [6:0] qp_mapped;
+  // A 4x4 luma job on the block path may splice too. It is taken only once its
+  // sources are reconstructed, because nothing waits after the accept.
+  loop_link_t own_link;
+  sample_t [LoopRefs-1:0] spliced_refs;
+  logic [MaxRefs-1:0][SampleW-1:0] pred_refs;
+
+  assign job_spliced = job.job.log2_size == 3'd2 && job.job.comp == CompY;
+  assign loop_out = own_link;
+
+  tpz_rdo_splice #(
+      .LaneIndex(LaneIndex)
+  ) u_splice (
+      .refs_in      (job.job.refs[LoopRefs-1:0]),
+      .avail        (job.job.avail),
+      .splice       (job.job.splice),
+      .bit_depth_10 (job_bit_depth_10),
+      .own_link     (own_link),
+      .other_link   (loop_in),
+      .sources_ready(splice_ready),
+      .refs_out     (spliced_refs)
+  );
 
   always_comb begin
-    case (job.job.comp)
-      CompY:   chroma_offset = 7'sd0;
-      CompCb:  chroma_offset = 7'(job_cb_offset);
-      default: chroma_offset = 7'(job_cr_offset);
-    endcase
-    qpi_low   = par_stage_q[0].bit_depth_10 ? -7'sd12 : 7'sd0;
-    qp_mapped = par_stage_q[1].chroma ? chroma_qp(qpi_q) : qpi_q;
-  end
-
-  always_ff @(posedge clk) begin
-    qp_sum_q <= signed'({1'b0, job.job.qp}) + chroma_offset;
-
-    if (qp_sum_q < qpi_low) qpi_q <= qpi_low;
-    else if (qp_sum_q > 7'sd57) qpi_q <= 7'sd57;
-    else qpi_q <= qp_sum_q;
-
-    qp_prime_q <= 6'(qp_mapped + (par_stage_q[1].bit_depth_10 ? 7'sd12 : 7'sd0));
-
-    per_q <= qp_per(qp_prime_q);
-  end
-
-  logic [5:0] qp_prime_d_q;
-  logic [2:0] rem;
-  logic [4:0] qbits_base;
-  logic [3:0] bdshift;
-
-  always_comb begin
-    rem = qp_rem(qp_prime_d_q, per_q);
-    qbits_base = par_stage_q[3].bit_depth_10 ? 5'd19 : 5'd21;
-    bdshift = 4'(par_stage_q[3].log2_size) + (par_stage_q[3].bit_depth_10 ? 4'd5 : 4'd3);
-  end
-
-  always_ff @(posedge clk) begin
-    qp_prime_d_q <= qp_prime_q;
-    if (par_stage_q[3].valid) begin
-      quant_par[par_stage_q[3].ctx] <= '{
-          scale: quant_scale(rem),
-          qbits: qbits_base - 5'(par_stage_q[3].log2_size) + 5'(per_q)
-      };
-      dequant_par[par_stage_q[3].ctx] <= '{
-          scale: {dequant_scale(rem), 4'b0},
-          left: per_q >= bdshift,
-          amount: (per_q >= bdshift) ? per_q - bdshift : bdshift - per_q
-      };
-    end
+    pred_refs = job.job.refs;
+    if (job_spliced) pred_refs[LoopRefs-1:0] = spliced_refs;
   end
 
   // Prediction and original samples
   beat_t pred_beat;
   sample_t [BeatElems-1:0] pred;
   sample_t [BeatElems-1:0] orig;
+  cache_req_t block_cache_req;
+  cache_req_t loop_cache_req;
 
   tpz_rdo_pred u_pred (
       .clk             (clk),
       .rst_n           (rst_n),
       .accept          (accept),
-      .refs_in         (job.job.refs),
+      .refs_in         (pred_refs),
       .mode_in         (job.job.mode),
       .log2_size_in    (job.job.log2_size),
       .comp_in         (job.job.comp),
@@ -234,7 +212,7 @@ module tpz_rdo_lane
       .region_in       (job_region),
       .bit_depth_10_in (job_bit_depth_10),
       .strong_smooth_in(job_strong_smooth),
-      .cache_req       (cache_req),
+      .cache_req       (block_cache_req),
       .cache_data      (cache_data),
       .beat_out        (pred_beat),
       .pred_out        (pred),
@@ -257,7 +235,11 @@ module tpz_rdo_lane
     end
   end
 
-  assign region_busy = {region_jobs[1] != '0, region_jobs[0] != '0};
+  // The loop path reads only in cycles the block path leaves free
+  logic [1:0] loop_region_busy;
+
+  assign cache_req   = block_cache_req.valid ? block_cache_req : loop_cache_req;
+  assign region_busy = {region_jobs[1] != '0, region_jobs[0] != '0} | loop_region_busy;
 
   // Residual, and prediction with original kept until reconstruction
   coef_t [BeatElems-1:0] residual;
@@ -524,6 +506,37 @@ module tpz_rdo_lane
       .right    (right)
   );
 
+  // Loop path
+  logic loop_valid;
+  result_t loop_result;
+  logic loop_pop;
+  logic [LoopSlotW-1:0] commit_loop_slot;
+  logic [BlkReconW-1:0] loop_recon;
+  logic [BlkLevelW-1:0] loop_levels;
+
+  tpz_rdo_loop #(
+      .LaneIndex(LaneIndex)
+  ) u_loop (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg          (cfg),
+      .take         (loop_take),
+      .job          (job.job),
+      .can_take     (loop_can_take),
+      .block_reading(block_cache_req.valid),
+      .cache_req    (loop_cache_req),
+      .cache_data   (cache_data),
+      .region_busy  (loop_region_busy),
+      .loop_out     (own_link),
+      .loop_in      (loop_in),
+      .result_valid (loop_valid),
+      .result       (loop_result),
+      .result_pop   (loop_pop),
+      .store_slot   (commit_loop_slot),
+      .store_recon  (loop_recon),
+      .store_levels (loop_levels)
+  );
+
   // Scratch buffers and commits
   tpz_rdo_scratch u_scratch (
       .clk        (clk),
@@ -535,7 +548,10 @@ module tpz_rdo_lane
       .recon_place(place[recon_beat.ctx]),
       .recon_in   (recon),
       .commit     (commit),
-      .fs_wr      (fs_wr)
+      .fs_wr      (fs_wr),
+      .loop_slot  (commit_loop_slot),
+      .loop_recon (loop_recon),
+      .loop_levels(loop_levels)
   );
 
   // Results, kept by context and handed out in context order. A result that finds
@@ -552,6 +568,8 @@ module tpz_rdo_lane
   logic fetch;
   logic pass;
   logic direct;
+  logic block_valid;
+  result_t block_result;
 
   assign finished = '{
           id: job_id[recon_ctx],
@@ -576,11 +594,10 @@ module tpz_rdo_lane
   );
 
   assign pass = recon_done && recon_ctx == fetch_ctx && !finished_valid[fetch_ctx] && !held;
-  assign pop = result.valid && result.ready;
   assign fetch = finished_valid[fetch_ctx] && (!held || pop);
   assign direct = recon_done && recon_ctx == fetch_ctx && !finished_valid[fetch_ctx] && held && pop;
-  assign result.valid = held || pass;
-  assign result.result = pass ? finished : direct_sel ? direct_q : queued;
+  assign block_valid = held || pass;
+  assign block_result = pass ? finished : direct_sel ? direct_q : queued;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -603,6 +620,28 @@ module tpz_rdo_lane
 
   always_ff @(posedge clk) begin
     if (direct || pass) direct_q <= finished;
+  end
+
+  // Result port, the block path first. A result that is not taken keeps the
+  // port until it is, so the payload holds.
+  logic locked;
+  logic locked_loop;
+  logic show_loop;
+
+  assign show_loop = locked ? locked_loop : !block_valid && loop_valid;
+  assign result.valid = show_loop ? loop_valid : block_valid;
+  assign result.result = show_loop ? loop_result : block_result;
+  assign pop = result.valid && result.ready && !show_loop;
+  assign loop_pop = result.valid && result.ready && show_loop;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      locked <= 1'b0;
+      locked_loop <= 1'b0;
+    end else begin
+      locked <= result.valid && !result.ready;
+      locked_loop <= show_loop;
+    end
   end
 
 endmodule

@@ -34,7 +34,13 @@ package tpz_rdo_pkg;
   localparam int LaneShortGain = 2 * FwdLatency + 2 * InvLatency + 2 - ShortFwdLatency
       - ShortInvLatency;
   /* verilator lint_off UNUSEDPARAM */
-  // Read by the checker and by schedules outside the lanes
+  // Read by the checker, the testbenches and schedules outside the lanes. A job
+  // taken on a free lane with its sources ready has its first prediction beat
+  // LaneFirstBeat cycles after the accept, on the block path and the loop path
+  // alike, and a loop job's first beat comes LaneLoopTurn cycles after the first
+  // beat of the job it splices from.
+  localparam int LaneFirstBeat = 4;
+  localparam int LaneLoopTurn = 9;
   localparam int LaneLatency4x4 = LaneFixed + 3 - LaneShortGain;
   localparam int LaneLatency8x8 = LaneFixed + 12;
   localparam int LaneLatency16x16 = LaneFixed + 48;
@@ -69,6 +75,11 @@ package tpz_rdo_pkg;
     ctx_t ctx;
   } beat_t;
 
+  // Loop path: contexts of one lane, reference samples of a 4x4 block
+  localparam int LoopCtxDepth = 16;
+  localparam int LoopCtxW = 4;
+  localparam int LoopRefs = 17;
+
   // Original cache read of one beat: top-left quad and block size
   typedef struct packed {
     logic valid;
@@ -79,12 +90,20 @@ package tpz_rdo_pkg;
     logic [2:0] log2_size;
   } cache_req_t;
 
-  // Loop store state one lane shows the other: the edges of each slot and the
-  // slots whose job is taken but not yet reconstructed
+  // Loop store as one lane shows it to the other: per slot, whether the newest
+  // loop job named there has its reconstruction, and that block's right column
+  // and bottom row. A slot whose reconstruction is being written this cycle
+  // already shows ready with the new edges. A lane whose own cache port is busy
+  // may also ask the other lane to read a loop job's original for it. The other
+  // lane raises lend in the same cycle if it takes the read, and lent carries
+  // the data a cycle later.
   typedef struct packed {
-    logic [LoopSlots-1:0] pending;
+    logic [LoopSlots-1:0] ready;
     logic [LoopSlots-1:0][3:0][SampleW-1:0] right;
     logic [LoopSlots-1:0][3:0][SampleW-1:0] bottom;
+    cache_req_t borrow;
+    logic lend;
+    logic [BeatElems-1:0][SampleW-1:0] lent;
   } loop_link_t;
 
   // Quantizer settings of one job

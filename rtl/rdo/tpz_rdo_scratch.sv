@@ -6,19 +6,22 @@ module tpz_rdo_scratch
   import tpz_pkg::*;
   import tpz_rdo_pkg::*;
 (
-    input logic                              clk,
-    input logic                              rst_n,
+    input  logic                              clk,
+    input  logic                              rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
     // The lane looks up the job's place by the tag's context
-    input beat_t                             level_beat,
-    input place_t                            level_place,
-    input coef_t             [BeatElems-1:0] level_in,
-    input beat_t                             recon_beat,
+    input  beat_t                             level_beat,
+    input  place_t                            level_place,
+    input  coef_t             [BeatElems-1:0] level_in,
+    input  beat_t                             recon_beat,
     /* verilator lint_on UNUSEDSIGNAL */
-    input place_t                            recon_place,
-    input sample_t           [BeatElems-1:0] recon_in,
-          tpz_commit_if.sink                 commit,
-          tpz_fs_wr_if.lane                  fs_wr
+    input  place_t                            recon_place,
+    input  sample_t           [BeatElems-1:0] recon_in,
+           tpz_commit_if.sink                 commit,
+           tpz_fs_wr_if.lane                  fs_wr,
+    output logic              [LoopSlotW-1:0] loop_slot,
+    input  logic              [BlkReconW-1:0] loop_recon,
+    input  logic              [BlkLevelW-1:0] loop_levels
 );
 
   // Address of a block word in a buffer. Bank (bx + by) mod 8 holds 32 luma
@@ -196,8 +199,11 @@ module tpz_rdo_scratch
     end
   end
 
-  // Commit sequencer
+  // Commit sequencer. A loop commit copies one word of the loop store, which the
+  // lane reads by loop_slot in the cycle of the final store write.
   logic busy;
+  logic active_from_loop;
+  logic [LoopSlotW-1:0] active_loop_slot;
   logic active_scratch;
   comp_e active_comp;
   logic [3:0] active_x4;
@@ -228,13 +234,20 @@ module tpz_rdo_scratch
 
   always_ff @(posedge clk) begin
     if (commit.valid && commit.ready) begin
+      active_from_loop <= commit.commit.from_loop;
+      active_loop_slot <= commit.commit.loop_slot;
       active_scratch <= commit.commit.scratch;
       active_comp <= commit.commit.comp;
       active_x4 <= commit.commit.x4;
       active_y4 <= commit.commit.y4;
       active_half <= commit.commit.fs_half;
-      side_log2 <= commit.commit.log2_size - 3'd2;
-      last_word <= 8'((1 << (2 * (commit.commit.log2_size - 3'd2))) - 1);
+      if (commit.commit.from_loop) begin
+        side_log2 <= '0;
+        last_word <= '0;
+      end else begin
+        side_log2 <= commit.commit.log2_size - 3'd2;
+        last_word <= 8'((1 << (2 * (commit.commit.log2_size - 3'd2))) - 1);
+      end
     end
   end
 
@@ -287,6 +300,7 @@ module tpz_rdo_scratch
   // Final store write, one cycle after the read
   logic [2:0] read_bank_q;
   logic [FsAddrW-1:0] fs_addr_q;
+  logic from_loop_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -297,6 +311,8 @@ module tpz_rdo_scratch
       commit.done <= read_en && word == last_word;
     end
     read_bank_q <= read_bank;
+    from_loop_q <= active_from_loop;
+    loop_slot   <= active_loop_slot;
     fs_wr.half  <= active_half;
     case (active_comp)
       CompY:   fs_addr_q <= FsAddrW'({read_by, read_bx});
@@ -306,7 +322,7 @@ module tpz_rdo_scratch
   end
 
   assign fs_wr.addr   = fs_addr_q;
-  assign fs_wr.recon  = recon_rd_data[read_bank_q];
-  assign fs_wr.levels = level_rd_data[read_bank_q];
+  assign fs_wr.recon  = from_loop_q ? loop_recon : recon_rd_data[read_bank_q];
+  assign fs_wr.levels = from_loop_q ? loop_levels : level_rd_data[read_bank_q];
 
 endmodule

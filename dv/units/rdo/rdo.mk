@@ -10,9 +10,10 @@ RDO_STANDIN_BIN := $(RDO_STANDIN_DIR)/obj/tpz_rdo_tb
 .PHONY: test-rdo-standin
 $(RDO_STANDIN_BIN): dv/units/rdo/tb_rdo.cpp dv/units/rdo/tpz_rdo_tb.sv dv/units/rdo/tpz_rdo_standin.sv \
 		dv/units/rdo/standin_dpi.cpp $(RDO_TB_MODEL_LIB) $(wildcard dv/model/*.h rtl/pkg/*.sv rtl/if/*.sv) \
-		$(UNIT_TB_COMMON)
+		rtl/rdo/tpz_rdo_pkg.sv $(UNIT_TB_COMMON)
 	$(call unit_tb_build,tpz_rdo_tb,$(RDO_STANDIN_DIR),$(RDO_TB_JOBS),$(RDO_TB_MODEL_LIB),\
-		rtl/pkg/tpz_pkg.sv $(wildcard rtl/if/*.sv) dv/units/rdo/tpz_rdo_standin.sv dv/units/rdo/tpz_rdo_tb.sv,\
+		rtl/pkg/tpz_pkg.sv rtl/rdo/tpz_rdo_pkg.sv $(wildcard rtl/if/*.sv) dv/units/rdo/tpz_rdo_standin.sv \
+		dv/units/rdo/tpz_rdo_tb.sv,\
 		dv/units/rdo/tb_rdo.cpp dv/units/rdo/standin_dpi.cpp)
 
 test-rdo-standin: $(RDO_STANDIN_BIN)

@@ -28,8 +28,11 @@ constexpr int kFsWords = 384;
 constexpr int kFsCbBase = 256;
 constexpr int kFsCrBase = 320;
 constexpr int kStuckCycles = 20000;
+constexpr int kLoopSlots = 8;
+constexpr int kLoopUnits = tpz::kLoopUnits;
+constexpr int kLoopPeriod = 9;
 
-// Chain latency limits by log2 size, job accept to result valid
+// Chain latency limits by log2 size, first prediction beat to result valid
 int latency_limit(int log2_size) {
   switch (log2_size) {
     case 3: return 28;
@@ -53,12 +56,19 @@ struct Picture {
 };
 
 enum class Content { kRandom, kSmooth, kExtreme, kNoise, kFlat, kRamp, kWhite };
-enum class Pattern { kAllModes, kRandom, kTiles, kLatency, kRate };
+enum class Pattern { kAllModes, kRandom, kTiles, kLatency, kRate, kLoopUnits, kLoopChain, kSharedCache };
 
 struct FsWord {
   int addr = 0;
   std::array<int, 16> recon{};
   std::array<int, 16> levels{};
+};
+
+// Reference unit of a 4x4 luma job taken from an earlier loop job
+struct Splice {
+  bool take = false;
+  int lane = 0, slot = 0;
+  int source = -1;  // job index
 };
 
 struct Job {
@@ -70,6 +80,25 @@ struct Job {
   std::vector<int> refs;
   int after = -1;
   int delay = 0;
+
+  // Loop store fields, and what the lane must make of the references
+  bool loop = false;
+  int loop_slot = 0;
+  int avail = (1 << kLoopUnits) - 1;
+  std::array<Splice, kLoopUnits> splice{};
+  std::vector<int> lane_refs;
+
+  // Offer only after these jobs are taken and these commits are done, and a few cycles after the
+  // previous job of the lane
+  std::vector<int> wait_taken;
+  std::vector<int> wait_commits;
+
+  int after_taken = -1;
+  int taken_delay = 0;
+
+  // 4x4 loop chain: PU number, candidate and branch, and the job of the PU before that this one splices from
+  int pu = -1, candidate = 0, branch = 0;
+  int loop_source = -1;
 
   // Expected values
   uint32_t sse = 0, rate = 0;
@@ -84,10 +113,20 @@ struct Job {
   bool accepted = false, delivered = false;
   uint64_t offer_cycle = 0, accept_cycle = 0, valid_cycle = 0, deliver_cycle = 0;
   bool seen_valid = false;
+  bool port_clear = false;  // the result port was idle the cycle before the result
+  std::vector<int> seen_bottom, seen_right;
+
+  bool spliced() const {
+    for (const Splice& unit : splice)
+      if (unit.take) return true;
+    return false;
+  }
 };
 
 struct Commit {
   int lane = 0;
+  bool from_loop = false;
+  int loop_slot = 0;
   bool buf = false;
   int comp = 0, x4 = 0, y4 = 0, log2_size = 2;
   bool half = false;
@@ -95,6 +134,7 @@ struct Commit {
 
   std::vector<FsWord> words;
   std::vector<bool> written;
+  bool done = false;
 };
 
 struct Ctu {
@@ -107,7 +147,7 @@ struct Ctu {
   std::vector<uint16_t> slot_image;
   std::vector<int> jobs;
   bool started = false, released = false;
-  uint64_t start_cycle = 0, release_cycle = 0;
+  uint64_t offer_cycle = 0, start_cycle = 0, release_cycle = 0;
   int reads = 0;
 
   int sample(int comp, int x, int y) const {
@@ -134,6 +174,9 @@ struct TestSpec {
   bool overlap = true;
   int reset_after_jobs = -1;
   int chain_log2 = 3, background_log2 = 5;
+  bool early_ctu = false;
+  bool loop_noise = false;
+  int loop_pus = 16;
   int rate_log2 = 2;
   bool check_latency = false;
   bool check_rate = false;
@@ -142,13 +185,14 @@ struct TestSpec {
 // Lane port access by lane number
 struct LanePorts {
   CData *job_valid, *job_ready, *job_id, *job_tag, *job_comp, *job_x4, *job_y4, *job_log2_size, *job_mode, *job_qp,
-      *job_chain, *job_scratch;
+      *job_chain, *job_scratch, *job_ctu, *job_loop, *job_loop_slot, *job_avail;
+  IData* job_splice;
   EData* job_refs;
   CData *result_valid, *result_ready, *result_id, *result_cbf;
   IData *result_sse, *result_rate;
   EData *result_bottom, *result_right;
-  CData *commit_valid, *commit_ready, *commit_scratch, *commit_comp, *commit_x4, *commit_y4, *commit_log2_size,
-      *commit_fs_half, *commit_done;
+  CData *commit_valid, *commit_ready, *commit_from_loop, *commit_loop_slot, *commit_scratch, *commit_comp,
+      *commit_x4, *commit_y4, *commit_log2_size, *commit_fs_half, *commit_done;
   CData *fs_en, *fs_half;
   SData* fs_addr;
   EData *fs_recon, *fs_levels;
@@ -157,16 +201,34 @@ struct LanePorts {
 const char* comp_name(int comp) { return comp == 0 ? "Y" : comp == 1 ? "Cb" : "Cr"; }
 
 std::string describe(const Job& job) {
-  char text[200];
-  std::snprintf(text, sizeof text, "lane %d job %d (id %d) %s %dx%d at (%d,%d) mode %d qp %d chain %d buf %d%s",
-                job.lane, job.index, job.id, comp_name(job.comp), 1 << job.log2_size, 1 << job.log2_size,
-                4 * job.x4, 4 * job.y4, job.mode, job.qp, int(job.chain), int(job.buf),
-                job.strong_used ? " strong-smoothed" : "");
+  char text[320];
+  int length =
+      std::snprintf(text, sizeof text, "lane %d job %d (id %d) %s %dx%d at (%d,%d) mode %d qp %d chain %d buf %d%s",
+                    job.lane, job.index, job.id, comp_name(job.comp), 1 << job.log2_size, 1 << job.log2_size,
+                    4 * job.x4, 4 * job.y4, job.mode, job.qp, int(job.chain), int(job.buf),
+                    job.strong_used ? " strong-smoothed" : "");
+  if (job.loop) length += std::snprintf(text + length, sizeof text - length, " loop slot %d", job.loop_slot);
+  if (job.comp == tpz::kLuma && job.log2_size == 2 && (job.spliced() || job.avail != (1 << kLoopUnits) - 1)) {
+    length += std::snprintf(text + length, sizeof text - length, " avail of units 0-4 %d%d%d%d%d splice", job.avail & 1,
+                            (job.avail >> 1) & 1, (job.avail >> 2) & 1, (job.avail >> 3) & 1, (job.avail >> 4) & 1);
+    for (const Splice& unit : job.splice) {
+      if (unit.take) length += std::snprintf(text + length, sizeof text - length, " L%d.%d", unit.lane, unit.slot);
+      else length += std::snprintf(text + length, sizeof text - length, " -");
+    }
+  }
+  if (job.pu >= 0)
+    std::snprintf(text + length, sizeof text - length, " PU %d candidate %d branch %d", job.pu, job.candidate,
+                  job.branch);
   return text;
 }
 
 std::string describe(const Commit& commit) {
   char text[160];
+  if (commit.from_loop) {
+    std::snprintf(text, sizeof text, "lane %d commit of loop slot %d to %s 4x4 at (%d,%d) half %d", commit.lane,
+                  commit.loop_slot, comp_name(commit.comp), 4 * commit.x4, 4 * commit.y4, int(commit.half));
+    return text;
+  }
   std::snprintf(text, sizeof text, "lane %d commit %s %dx%d at (%d,%d) buf %d half %d", commit.lane,
                 comp_name(commit.comp), 1 << commit.log2_size, 1 << commit.log2_size, 4 * commit.x4,
                 4 * commit.y4, int(commit.buf), int(commit.half));
@@ -193,7 +255,7 @@ void expect(Job& job, const Picture& picture, const Ctu& ctu, const tpz::Tables&
   lane_job.component = job.comp;
   lane_job.log2_size = job.log2_size;
   lane_job.mode = job.mode;
-  lane_job.refs = job.refs;
+  lane_job.refs = job.lane_refs.empty() ? job.refs : job.lane_refs;
   lane_job.qp = job.qp;
   lane_job.bit_depth = picture.bit_depth();
   lane_job.chroma_offset = job.comp == tpz::kCb ? picture.cb_offset : job.comp == tpz::kCr ? picture.cr_offset : 0;
@@ -201,13 +263,15 @@ void expect(Job& job, const Picture& picture, const Ctu& ctu, const tpz::Tables&
   for (int y = 0; y < size; ++y)
     for (int x = 0; x < size; ++x) lane_job.original.push_back(ctu.sample(job.comp, 4 * job.x4 + x, 4 * job.y4 + y));
   const tpz::LaneResult result = tpz::code_lane_job(lane_job, tables);
+  const int bit_depth = picture.bit_depth();
   job.strong_used = picture.strong && job.comp == tpz::kLuma &&
-                    tpz::filter_references(job.refs, job.log2_size, job.mode, true, true, picture.bit_depth()) !=
-                        tpz::filter_references(job.refs, job.log2_size, job.mode, true, false, picture.bit_depth());
+                    tpz::filter_references(lane_job.refs, job.log2_size, job.mode, true, true, bit_depth) !=
+                        tpz::filter_references(lane_job.refs, job.log2_size, job.mode, true, false, bit_depth);
 
   job.sse = uint32_t(result.sse);
   job.rate = result.rate;
   job.cbf = result.cbf;
+  job.max_level = job.clipped_levels = 0;
   for (int16_t level : result.levels) {
     job.max_level = std::max(job.max_level, std::abs(int(level)));
     job.clipped_levels += level == tpz::kLevelMax || level == tpz::kLevelMin;
@@ -257,11 +321,18 @@ class RdoBench : public UnitBench<Vtpz_rdo_tb, RdoBench> {
   int add_job(int ctu, int lane, int comp, int x4, int y4, int log2_size, int mode, bool chain, bool buf);
   void add_commit(int lane, bool buf, int comp, int x4, int y4, int log2_size, bool half,
                   std::vector<int> prereqs);
+  void claim_slot(int job);
+  void add_splice(int job, int unit, int source);
+  void resolve_references(Job& job, bool returned);
+  void add_loop_commit(int source, bool half, int comp, int x4, int y4);
   void plan_all_modes(int ctu);
   void plan_random(int ctu);
   void plan_tiles(int ctu);
   void plan_latency(int ctu);
   void plan_rate(int ctu);
+  void plan_loop_units(int ctu);
+  void plan_loop_chain(int ctu);
+  void plan_shared_cache(int ctu);
   void split_region(int ctu, int lane, bool buf, int comp, int x4, int y4, int log2_size, std::vector<int>& leaves);
 
   bool phase(int stop_after_jobs);
@@ -272,6 +343,8 @@ class RdoBench : public UnitBench<Vtpz_rdo_tb, RdoBench> {
   int free_id(int lane);
   void check_result(int lane, const Job& job);
   void measure();
+  void measure_loop();
+  void measure_overlap();
 
   LanePorts lanes_[2];
   const TestSpec* spec_ = nullptr;
@@ -282,6 +355,13 @@ class RdoBench : public UnitBench<Vtpz_rdo_tb, RdoBench> {
   std::vector<Commit> commits_;
   std::vector<int> lane_jobs_[2];
   std::vector<int> lane_commits_[2];
+
+  // Loop slots while planning: latest loop job of each slot, and the jobs and commits that read it
+  int next_slot_[2] = {0, 0};
+  std::vector<int> pinned_;
+  int slot_job_[2][kLoopSlots];
+  std::vector<int> slot_readers_[2][kLoopSlots];
+  std::vector<int> slot_commits_[2][kLoopSlots];
 
   // Run state
   int next_ctu_ = 0;
@@ -295,6 +375,10 @@ class RdoBench : public UnitBench<Vtpz_rdo_tb, RdoBench> {
   std::vector<int> accepted_order_[2];
   std::deque<int> open_commits_[2];
   std::array<std::array<ScratchWord, kFsWords>, 2> scratch_[2];
+  std::array<ScratchWord, kLoopSlots> loop_store_[2];
+  std::array<int, kLoopSlots> loop_owner_[2];
+  uint64_t last_result_valid_[2] = {0, 0};
+  int last_result_job_[2] = {-1, -1};
   bool held_valid_[2] = {false, false};
   std::vector<EData> held_payload_[2];
   int accepted_ = 0, delivered_ = 0, commits_done_ = 0, out_of_order_ = 0, paired_accepts_ = 0;
@@ -306,12 +390,13 @@ class RdoBench : public UnitBench<Vtpz_rdo_tb, RdoBench> {
 #define RDO_LANE_PORTS(d, n)                                                                                         \
   LanePorts{&d.job##n##_valid, &d.job##n##_ready, &d.job##n##_id, &d.job##n##_tag, &d.job##n##_comp, &d.job##n##_x4, \
     &d.job##n##_y4, &d.job##n##_log2_size, &d.job##n##_mode, &d.job##n##_qp, &d.job##n##_chain,                      \
-    &d.job##n##_scratch, d.job##n##_refs.m_storage, &d.result##n##_valid, &d.result##n##_ready,                      \
+    &d.job##n##_scratch, &d.job##n##_ctu, &d.job##n##_loop, &d.job##n##_loop_slot, &d.job##n##_avail,                \
+    &d.job##n##_splice, d.job##n##_refs.m_storage, &d.result##n##_valid, &d.result##n##_ready,                       \
     &d.result##n##_id, &d.result##n##_cbf, &d.result##n##_sse, &d.result##n##_rate,                                  \
     d.result##n##_bottom.m_storage, d.result##n##_right.m_storage, &d.commit##n##_valid, &d.commit##n##_ready,       \
-    &d.commit##n##_scratch, &d.commit##n##_comp, &d.commit##n##_x4, &d.commit##n##_y4,                               \
-    &d.commit##n##_log2_size, &d.commit##n##_fs_half, &d.commit##n##_done, &d.fs##n##_en, &d.fs##n##_half,           \
-    &d.fs##n##_addr, d.fs##n##_recon.m_storage, d.fs##n##_levels.m_storage}
+    &d.commit##n##_from_loop, &d.commit##n##_loop_slot, &d.commit##n##_scratch, &d.commit##n##_comp,                 \
+    &d.commit##n##_x4, &d.commit##n##_y4, &d.commit##n##_log2_size, &d.commit##n##_fs_half, &d.commit##n##_done,     \
+    &d.fs##n##_en, &d.fs##n##_half, &d.fs##n##_addr, d.fs##n##_recon.m_storage, d.fs##n##_levels.m_storage}
 
 RdoBench::RdoBench(VerilatedContext* context) : UnitBench(context) {
   Vtpz_rdo_tb& d = *dut_;
@@ -440,6 +525,16 @@ int RdoBench::add_job(int ctu_index, int lane, int comp, int x4, int y4, int log
     if (zero) job.refs[k] = 0;
   }
   expect(job, picture, ctu, tables_[picture.bank]);
+
+  // The lane must ignore avail and splice of any job but a 4x4 luma one
+  if (spec_->loop_noise && !(comp == tpz::kLuma && log2_size == 2)) {
+    job.avail = int(rng_() % 32);
+    for (Splice& unit : job.splice) {
+      unit.take = rng_() & 1;
+      unit.lane = int(rng_() & 1);
+      unit.slot = int(rng_() % kLoopSlots);
+    }
+  }
   jobs_.push_back(job);
   lane_jobs_[lane].push_back(job.index);
   ctus_[ctu_index].jobs.push_back(job.index);
@@ -459,6 +554,71 @@ void RdoBench::add_commit(int lane, bool buf, int comp, int x4, int y4, int log2
   commit.prereqs = std::move(prereqs);
   lane_commits_[lane].push_back(int(commits_.size()));
   commits_.push_back(commit);
+}
+
+// A loop job takes the next slot of its lane that holds no pinned job, once every job and commit reading the
+// slot's last job is through
+void RdoBench::claim_slot(int index) {
+  Job& job = jobs_[index];
+  const int lane = job.lane;
+  int slot = next_slot_[lane];
+  while (std::find(pinned_.begin(), pinned_.end(), slot_job_[lane][slot]) != pinned_.end())
+    slot = (slot + 1) % kLoopSlots;
+  next_slot_[lane] = (slot + 1) % kLoopSlots;
+  job.loop = true;
+  job.loop_slot = slot;
+  job.wait_taken.insert(job.wait_taken.end(), slot_readers_[lane][slot].begin(), slot_readers_[lane][slot].end());
+  job.wait_commits.insert(job.wait_commits.end(), slot_commits_[lane][slot].begin(), slot_commits_[lane][slot].end());
+  slot_job_[lane][slot] = index;
+  slot_readers_[lane][slot].clear();
+  slot_commits_[lane][slot].clear();
+}
+
+void RdoBench::add_splice(int index, int unit, int source) {
+  Job& job = jobs_[index];
+  const Job& from = jobs_[source];
+  if (!from.loop || slot_job_[from.lane][from.loop_slot] != source) {
+    std::printf("testbench plan error: job %d splices job %d, which no longer holds its slot\n", index, source);
+    std::exit(2);
+  }
+  job.splice[unit] = Splice{true, from.lane, from.loop_slot, source};
+  job.wait_taken.push_back(source);
+  slot_readers_[from.lane][from.loop_slot].push_back(index);
+}
+
+// References as the lane must see them after splicing and substitution, from the model's edges of the source
+// jobs or, once every source has returned, from the edges the lane returned
+void RdoBench::resolve_references(Job& job, bool returned) {
+  if (job.comp != tpz::kLuma || job.log2_size != 2) return;
+  const Ctu& ctu = ctus_[job.ctu];
+  const Picture& picture = spec_->pictures[ctu.picture];
+  std::array<tpz::LoopEdges, kLoopUnits> edges;
+  std::array<const tpz::LoopEdges*, kLoopUnits> splice{};
+  std::array<bool, kLoopUnits> avail{};
+  for (int unit = 0; unit < kLoopUnits; ++unit) {
+    avail[unit] = (job.avail >> unit) & 1;
+    if (!job.splice[unit].take) continue;
+    const Job& from = jobs_[job.splice[unit].source];
+    if (returned && from.seen_bottom.size() < 4) return;
+    for (int k = 0; k < 4; ++k) {
+      edges[unit].right[k] = returned ? from.seen_right[k] : from.right[k];
+      edges[unit].bottom[k] = returned ? from.seen_bottom[k] : from.bottom[k];
+    }
+    splice[unit] = &edges[unit];
+  }
+  const std::vector<int> refs = tpz::loop_references(job.refs, splice, avail, picture.bit_depth());
+  if (refs == job.lane_refs) return;
+  job.lane_refs = refs;
+  expect(job, picture, ctu, tables_[picture.bank]);
+}
+
+void RdoBench::add_loop_commit(int source, bool half, int comp, int x4, int y4) {
+  const Job& from = jobs_[source];
+  add_commit(from.lane, rng_() & 1, comp, x4, y4, 2, half, {source});
+  Commit& commit = commits_.back();
+  commit.from_loop = true;
+  commit.loop_slot = from.loop_slot;
+  slot_commits_[from.lane][from.loop_slot].push_back(int(commits_.size()) - 1);
 }
 
 // Every component, size and mode once, at random aligned positions
@@ -527,20 +687,25 @@ void RdoBench::plan_tiles(int ctu) {
   }
 }
 
-// Chain jobs behind background blocks on both lanes, each chain job waiting for the result before it
+// Chain jobs on both lanes, each waiting for the result of the one before it and offered a few cycles after a
+// background block, so the block is still in the lane
 void RdoBench::plan_latency(int ctu) {
   const int chain_log2 = spec_->chain_log2, background_log2 = spec_->background_log2;
   for (int lane = 0; lane < 2; ++lane) {
     int previous = -1;
     for (int n = 0; n < 12; ++n) {
       const int bg_units = 64 >> background_log2;
-      add_job(ctu, lane, 0, int(rng_() % bg_units) << (background_log2 - 2),
-              int(rng_() % bg_units) << (background_log2 - 2), background_log2, int(rng_() % 35), false, false);
+      const int background =
+          add_job(ctu, lane, 0, int(rng_() % bg_units) << (background_log2 - 2),
+                  int(rng_() % bg_units) << (background_log2 - 2), background_log2, int(rng_() % 35), false, false);
+      jobs_[background].after = previous;
       const int units = 64 >> chain_log2;
       const int job = add_job(ctu, lane, 0, int(rng_() % units) << (chain_log2 - 2),
                               int(rng_() % units) << (chain_log2 - 2), chain_log2, int(rng_() % 35), true, true);
       jobs_[job].after = previous;
       jobs_[job].delay = int(rng_() % 3);
+      jobs_[job].after_taken = background;
+      jobs_[job].taken_delay = 1 + int(rng_() % std::min(beats(background_log2), 24));
       previous = job;
     }
   }
@@ -559,6 +724,160 @@ void RdoBench::plan_rate(int ctu) {
   }
 }
 
+// Every 4x4 luma mode with each reference unit spliced from its own lane and from the other one. Substitution
+// starts from the spliced unit, or all, none or a random set of units is available.
+void RdoBench::plan_loop_units(int ctu) {
+  const int max_value = spec_->pictures[ctus_[ctu].picture].max_value();
+  auto position = [&](int extent) { return int(rng_() % uint64_t(extent / 4)); };
+
+  for (int mode = 0; mode < tpz::kModeDiag + 1; ++mode) {
+    std::array<int, 2> sources;
+    for (int lane = 0; lane < 2; ++lane) {
+      sources[lane] = add_job(ctu, lane, tpz::kLuma, position(64), position(64), 2, int(rng_() % 35), rng_() & 1,
+                              false);
+      claim_slot(sources[lane]);
+    }
+    pinned_.assign(sources.begin(), sources.end());
+
+    for (int unit = 0; unit < kLoopUnits; ++unit) {
+      for (int other = 0; other < 2; ++other) {
+        const int lane = int(rng_() & 1);
+        const int index = add_job(ctu, lane, tpz::kLuma, position(64), position(64), 2, mode, rng_() & 1, rng_() & 1);
+        add_splice(index, unit, sources[other ? 1 - lane : lane]);
+        for (int u = 0; u < kLoopUnits; ++u)
+          if (u != unit && rng_() % 100 < 30) add_splice(index, u, sources[rng_() & 1]);
+
+        Job& job = jobs_[index];
+        const int pattern = (mode + 2 * unit + other) % 4;
+        job.avail = pattern == 0 ? (0x1f << unit) & 0x1f : pattern == 1 ? 0x1f : pattern == 2 ? 0 : int(rng_() % 32);
+        constexpr int kUnitStart[kLoopUnits + 1] = {0, 4, 8, 9, 13, 17};
+        for (int u = 0; u < kLoopUnits; ++u) {
+          if (!job.splice[u].take && ((job.avail >> u) & 1)) continue;
+          for (int k = kUnitStart[u]; k < kUnitStart[u + 1]; ++k) job.refs[k] = int(rng_() % uint64_t(max_value + 1));
+        }
+        resolve_references(job, false);
+
+        // Loop slot and a copy of it to the final store, or scratch and a commit
+        if (rng_() & 1) {
+          claim_slot(index);
+          if (rng_() % 100 < 50) add_loop_commit(index, rng_() & 1, tpz::kLuma, job.x4, job.y4);
+        } else if (rng_() % 100 < 30) {
+          add_commit(lane, job.buf, tpz::kLuma, job.x4, job.y4, 2, rng_() & 1, {index});
+        }
+      }
+    }
+    pinned_.clear();
+  }
+
+  // Chroma loop jobs
+  for (int n = 0; n < 16; ++n) {
+    const int comp = 1 + (n & 1);
+    const int index = add_job(ctu, (n >> 1) & 1, comp, position(32), position(32), 2, int(rng_() % 35),
+                              rng_() & 1, rng_() & 1);
+    claim_slot(index);
+    if (rng_() % 100 < 70) add_loop_commit(index, (n >> 2) & 1, comp, jobs_[index].x4, jobs_[index].y4);
+  }
+}
+
+// A chain of 4x4 PUs in z-order with one candidate per lane. Each PU after the first is predicted from both
+// candidates of the PU before it, so each lane takes the candidate spliced from branch A (lane 0's
+// reconstruction) and then from branch B (lane 1's), and only the winner's branch is carried on.
+void RdoBench::plan_loop_chain(int ctu_index) {
+  const Ctu& ctu = ctus_[ctu_index];
+  const int max_value = spec_->pictures[ctu.picture].max_value();
+  const int region_x4 = 4 * int(rng_() % 4), region_y4 = 4 * int(rng_() % 4);
+  const int pus = spec_->loop_pus;
+  std::vector<std::array<std::array<int, 2>, 2>> pu_jobs(pus);
+  std::vector<int> winner(pus), decided(pus);
+  std::vector<int> region(16 * 16, 0);
+  constexpr int kUnitDx[kLoopUnits] = {-1, -1, -1, 0, 1};
+  constexpr int kUnitDy[kLoopUnits] = {1, 0, -1, -1, -1};
+
+  auto z_order = [](int x, int y) { return (x & 1) | ((y & 1) << 1) | ((x & 2) << 1) | ((y & 2) << 2); };
+  auto survivor = [&](int pu, int candidate) { return pu_jobs[pu][candidate][pu == 0 ? 0 : winner[pu - 1]]; };
+
+  for (int pu = 0; pu < pus; ++pu) {
+    const int px = (pu & 1) | ((pu >> 1) & 2), py = ((pu >> 1) & 1) | ((pu >> 2) & 2);
+    const int branches = pu == 0 ? 1 : 2;
+    winner[pu] = int(rng_() & 1);
+    for (int branch = 0; branch < branches; ++branch) {
+      for (int lane = 0; lane < 2; ++lane) {
+        const int index = add_job(ctu_index, lane, tpz::kLuma, region_x4 + px, region_y4 + py, 2,
+                                  int(rng_() % 35), true, false);
+        claim_slot(index);
+        Job& job = jobs_[index];
+        job.pu = pu;
+        job.candidate = lane;
+        job.branch = branch;
+        job.avail = 0;
+        pu_jobs[pu][lane][branch] = index;
+
+        // Each unit is spliced from the last two PUs, taken from the decided reconstruction of an older one,
+        // read from the CTU's neighbours outside the region, or left to substitution
+        for (int unit = 0; unit < kLoopUnits; ++unit) {
+          const int nx = px + kUnitDx[unit], ny = py + kUnitDy[unit];
+          const bool inside = nx >= 0 && nx < 4 && ny >= 0 && ny < 4;
+          const int neighbour = inside ? z_order(nx, ny) : -1;
+          const bool available = inside ? neighbour < pu : ny < 4;
+          if (available) job.avail |= 1 << unit;
+          constexpr int kUnitStart[kLoopUnits + 1] = {0, 4, 8, 9, 13, 17};
+          for (int k = kUnitStart[unit]; k < kUnitStart[unit + 1]; ++k) {
+            const int x = k <= 8 ? -1 : k - 9, y = k <= 8 ? 7 - k : -1;
+            const int rx = 4 * px + x, ry = 4 * py + y;
+            if (!available || (inside && neighbour >= pu - 2)) job.refs[k] = int(rng_() % uint64_t(max_value + 1));
+            else if (inside) job.refs[k] = region[ry * 16 + rx];
+            else job.refs[k] = ctu.sample(tpz::kLuma, 4 * region_x4 + rx, 4 * region_y4 + ry);
+          }
+          if (!available || !inside) continue;
+          if (neighbour == pu - 1) {
+            const int source = survivor(pu - 1, branch);
+            add_splice(index, unit, source);
+            jobs_[index].loop_source = source;
+          } else if (neighbour == pu - 2) {
+            add_splice(index, unit, decided[pu - 2]);
+          }
+        }
+        resolve_references(jobs_[index], false);
+      }
+    }
+
+    // The winner's reconstruction goes to the final store and stands in for the PU from now on
+    decided[pu] = survivor(pu, winner[pu]);
+    const Job& chosen = jobs_[decided[pu]];
+    for (int k = 0; k < 16; ++k) region[(4 * py + k / 4) * 16 + 4 * px + k % 4] = chosen.words[0].recon[k];
+    add_loop_commit(decided[pu], (ctu_index + pu) & 1, tpz::kLuma, chosen.x4, chosen.y4);
+
+    // A block-path job in flight beside the chain
+    if (pu % 4 == 1) {
+      const int log2_size = 3 + (pu / 4) % 3;
+      const int units = 64 >> log2_size;
+      add_job(ctu_index, (pu / 4) & 1, tpz::kLuma, int(rng_() % units) << (log2_size - 2),
+              int(rng_() % units) << (log2_size - 2), log2_size, int(rng_() % 35), false, rng_() & 1);
+    }
+  }
+}
+
+// Both lanes on one CTU while the next one fills, on the same block or on different blocks in the same cycle
+void RdoBench::plan_shared_cache(int ctu) {
+  for (int n = 0; n < 72; ++n) {
+    const int pick = int(rng_() % 10);
+    const int log2_size = pick < 6 ? 2 : pick < 9 ? 3 : 4;
+    const bool same = !(n & 1);
+    int comp = 0, x4 = 0, y4 = 0;
+    for (int lane = 0; lane < 2; ++lane) {
+      if (lane == 0 || !same) {
+        comp = int(rng_() % 3);
+        const int units = (comp == 0 ? 64 : 32) >> log2_size;
+        x4 = int(rng_() % units) << (log2_size - 2);
+        y4 = int(rng_() % units) << (log2_size - 2);
+      }
+      const int job = add_job(ctu, lane, comp, x4, y4, log2_size, int(rng_() % 35), rng_() % 100 < 30, rng_() & 1);
+      if (int(rng_() % 100) < spec_->commit_percent)
+        add_commit(lane, jobs_[job].buf, comp, x4, y4, log2_size, rng_() & 1, {job});
+    }
+  }
+}
+
 void RdoBench::plan(const TestSpec& spec) {
   ctus_.clear();
   jobs_.clear();
@@ -566,6 +885,13 @@ void RdoBench::plan(const TestSpec& spec) {
   for (int lane = 0; lane < 2; ++lane) {
     lane_jobs_[lane].clear();
     lane_commits_[lane].clear();
+    next_slot_[lane] = 0;
+    pinned_.clear();
+    for (int slot = 0; slot < kLoopSlots; ++slot) {
+      slot_job_[lane][slot] = -1;
+      slot_readers_[lane][slot].clear();
+      slot_commits_[lane][slot].clear();
+    }
   }
   for (int index = 0; index < spec.ctus; ++index) {
     Ctu ctu;
@@ -580,6 +906,9 @@ void RdoBench::plan(const TestSpec& spec) {
       case Pattern::kTiles: plan_tiles(index); break;
       case Pattern::kLatency: plan_latency(index); break;
       case Pattern::kRate: plan_rate(index); break;
+      case Pattern::kLoopUnits: plan_loop_units(index); break;
+      case Pattern::kLoopChain: plan_loop_chain(index); break;
+      case Pattern::kSharedCache: plan_shared_cache(index); break;
     }
   }
 }
@@ -597,6 +926,10 @@ void RdoBench::clear_run_state() {
     held_valid_[lane] = false;
     for (auto& buffer : scratch_[lane])
       for (ScratchWord& word : buffer) word = ScratchWord();
+    for (ScratchWord& word : loop_store_[lane]) word = ScratchWord();
+    loop_owner_[lane].fill(-1);
+    last_result_valid_[lane] = ~uint64_t(0) - 1;
+    last_result_job_[lane] = -1;
   }
   clear_slots();
   for (Ctu& ctu : ctus_) {
@@ -606,11 +939,14 @@ void RdoBench::clear_run_state() {
   }
   for (Job& job : jobs_) {
     job.id = -1;
-    job.accepted = job.delivered = job.seen_valid = false;
+    job.accepted = job.delivered = job.seen_valid = job.port_clear = false;
+    job.seen_bottom.clear();
+    job.seen_right.clear();
   }
   for (Commit& commit : commits_) {
     commit.words.clear();
     commit.written.clear();
+    commit.done = false;
   }
   accepted_ = delivered_ = commits_done_ = out_of_order_ = paired_accepts_ = 0;
 }
@@ -622,11 +958,20 @@ bool RdoBench::job_blocked(const Job& job) const {
     const Job& before = jobs_[job.after];
     if (!before.delivered || cycle_ < before.deliver_cycle + 1 + uint64_t(job.delay)) return true;
   }
+  if (job.after_taken >= 0) {
+    const Job& before = jobs_[job.after_taken];
+    if (!before.accepted || cycle_ < before.accept_cycle + uint64_t(job.taken_delay)) return true;
+  }
+  for (int index : job.wait_taken)
+    if (!jobs_[index].accepted) return true;
+  for (int index : job.wait_commits)
+    if (!commits_[index].done) return true;
+  if (job.loop) return false;
   std::vector<int> open(open_commits_[job.lane].begin(), open_commits_[job.lane].end());
   if (offering_commit_[job.lane] >= 0) open.push_back(offering_commit_[job.lane]);
   for (int index : open) {
     const Commit& commit = commits_[index];
-    if (commit.buf != job.buf) continue;
+    if (commit.from_loop || commit.buf != job.buf) continue;
     for (int address : region_addresses(commit.comp, commit.x4, commit.y4, commit.log2_size))
       for (const FsWord& word : job.words)
         if (word.addr == address) return true;
@@ -640,7 +985,12 @@ bool RdoBench::commit_ready_to_offer(const Commit& commit) const {
   for (int prereq : commit.prereqs)
     if (!jobs_[prereq].delivered) return false;
   const std::vector<int> addresses = region_addresses(commit.comp, commit.x4, commit.y4, commit.log2_size);
+  if (commit.from_loop) {
+    const ScratchWord& word = loop_store_[commit.lane][commit.loop_slot];
+    if (!word.valid || word.cycle >= cycle_) return false;
+  }
   for (int address : addresses) {
+    if (commit.from_loop) break;
     const ScratchWord& word = scratch_[commit.lane][commit.buf][address];
     if (!word.valid || word.cycle >= cycle_) return false;
   }
@@ -649,7 +999,11 @@ bool RdoBench::commit_ready_to_offer(const Commit& commit) const {
   if (presenting_[commit.lane] >= 0) busy.push_back(presenting_[commit.lane]);
   for (int index : busy) {
     const Job& job = jobs_[index];
-    if (job.buf != commit.buf) continue;
+    if (commit.from_loop) {
+      if (job.loop && job.loop_slot == commit.loop_slot) return false;
+      continue;
+    }
+    if (job.loop || job.buf != commit.buf) continue;
     for (const FsWord& word : job.words)
       if (std::find(addresses.begin(), addresses.end(), word.addr) != addresses.end()) return false;
   }
@@ -688,9 +1042,22 @@ void RdoBench::present_job(int lane, Job& job) {
   *ports.job_qp = uint8_t(job.qp);
   *ports.job_chain = job.chain;
   *ports.job_scratch = job.buf;
+  *ports.job_ctu = job.ctu & 1;
+  *ports.job_loop = job.loop;
+  *ports.job_loop_slot = uint8_t(job.loop_slot);
+  *ports.job_avail = uint8_t(job.avail);
+  IData splice = 0;
+  for (int unit = 0; unit < kLoopUnits; ++unit) {
+    const Splice& field = job.splice[unit];
+    splice |= IData((int(field.take) << 4) | (field.lane << 3) | field.slot) << (5 * unit);
+  }
+  *ports.job_splice = splice;
 
-  // Entries above 4N are don't-care, so they carry noise
-  for (int word = 0; word < (kMaxRefs * kSampleW + 31) / 32; ++word) ports.job_refs[word] = EData(rng_());
+  // Entries above 4N are don't-care, so they carry noise. The bits above the port in its top word must stay
+  // clear, because Verilator ORs them into the neighbouring job fields.
+  constexpr int kRefBits = kMaxRefs * kSampleW;
+  for (int word = 0; word < (kRefBits + 31) / 32; ++word) ports.job_refs[word] = EData(rng_());
+  ports.job_refs[kRefBits / 32] &= (EData(1) << (kRefBits % 32)) - 1;
   for (size_t k = 0; k < job.refs.size(); ++k) set_field(ports.job_refs, kSampleW * int(k), kSampleW, job.refs[k]);
 }
 
@@ -698,6 +1065,7 @@ void RdoBench::check_result(int lane, const Job& job) {
   const LanePorts& ports = lanes_[lane];
   const int size = 1 << job.log2_size;
   const std::string text = describe(job);
+  const int errors_before = errors_;
   if (*ports.result_sse != job.sse) error("%s: sse expected %u seen %u", text.c_str(), job.sse, *ports.result_sse);
   if (*ports.result_rate != job.rate)
     error("%s: rate expected %u seen %u", text.c_str(), job.rate, *ports.result_rate);
@@ -716,6 +1084,13 @@ void RdoBench::check_result(int lane, const Job& job) {
       error("%s: right[%d] expected %d seen %d", text.c_str(), k, job.right[k], right);
       break;
     }
+  }
+
+  // References the lane should have used after splicing and substitution
+  if (errors_ > errors_before && errors_before < kMaxErrorLines && !job.lane_refs.empty()) {
+    std::string refs;
+    for (int value : job.lane_refs) refs += " " + std::to_string(value);
+    std::printf("INFO %s: job %d references%s\n", spec_->name.c_str(), job.index, refs.c_str());
   }
 }
 
@@ -757,6 +1132,9 @@ void RdoBench::monitor() {
     // Job handshake
     if (*ports.job_valid && *ports.job_ready) {
       Job& job = jobs_[presenting_[lane]];
+      if (spec_->early_ctu && ctus_[job.ctu].reads < kSrcWords)
+        error("%s: taken after %d of %d slot reads of the fill of its cache half", describe(job).c_str(),
+              ctus_[job.ctu].reads, kSrcWords);
       job.accepted = true;
       job.accept_cycle = cycle_;
       inflight_[lane][job.id] = job.index;
@@ -785,13 +1163,30 @@ void RdoBench::monitor() {
     // Results matched by ID
     if (*ports.result_valid) {
       auto match = inflight_[lane].find(*ports.result_id);
-      if (match == inflight_[lane].end()) {
+      const int matched = match == inflight_[lane].end() ? -1 : match->second;
+      if (matched < 0) {
         if (*ports.result_ready) error("lane %d result id %d with no such job in flight", lane, *ports.result_id);
       } else {
-        Job& job = jobs_[match->second];
+        Job& job = jobs_[matched];
         if (!job.seen_valid) {
           job.seen_valid = true;
           job.valid_cycle = cycle_;
+          // The result port was free for this result a cycle earlier, or took the result of an earlier 4x4 job
+          // that left on time, which the short path keeps one cycle ahead
+          job.port_clear = last_result_valid_[lane] + 1 != cycle_;
+          if (!job.port_clear && last_result_job_[lane] >= 0) {
+            const Job& before = jobs_[last_result_job_[lane]];
+            job.port_clear = before.log2_size == 2 && before.port_clear && before.valid_cycle + 1 == cycle_ &&
+                             before.accept_cycle < job.accept_cycle;
+          }
+          const int size = 1 << job.log2_size;
+          job.seen_bottom.resize(size);
+          job.seen_right.resize(size);
+          for (int k = 0; k < size; ++k) {
+            job.seen_bottom[k] = int(get_field(ports.result_bottom, kSampleW * k, kSampleW));
+            job.seen_right[k] = int(get_field(ports.result_right, kSampleW * k, kSampleW));
+          }
+          if (job.spliced()) resolve_references(job, true);
         }
         if (*ports.result_ready) {
           check_result(lane, job);
@@ -805,7 +1200,15 @@ void RdoBench::monitor() {
           job.delivered = true;
           job.deliver_cycle = cycle_;
           inflight_[lane].erase(match);
+          if (job.loop) {
+            ScratchWord& entry = loop_store_[lane][job.loop_slot];
+            entry.valid = true;
+            entry.cycle = cycle_;
+            entry.word = job.words[0];
+            loop_owner_[lane][job.loop_slot] = job.index;
+          }
           for (const FsWord& word : job.words) {
+            if (job.loop) break;
             ScratchWord& entry = scratch_[lane][job.buf][word.addr];
             entry.valid = true;
             entry.cycle = cycle_;
@@ -815,13 +1218,23 @@ void RdoBench::monitor() {
           progress_cycle_ = cycle_;
         }
       }
+      last_result_valid_[lane] = cycle_;
+      last_result_job_[lane] = matched;
     }
 
     // Commit handshake takes its words from the scratch model
     if (*ports.commit_valid && *ports.commit_ready) {
       Commit& commit = commits_[offering_commit_[lane]];
+      if (commit.from_loop) {
+        FsWord word = loop_store_[lane][commit.loop_slot].word;
+        word.addr = store_address(commit.comp, commit.x4, commit.y4);
+        commit.words.push_back(word);
+        if (loop_owner_[lane][commit.loop_slot] != commit.prereqs[0])
+          error("%s: testbench slot holds job %d, not job %d", describe(commit).c_str(),
+                loop_owner_[lane][commit.loop_slot], commit.prereqs[0]);
+      }
       for (int address : region_addresses(commit.comp, commit.x4, commit.y4, commit.log2_size))
-        commit.words.push_back(scratch_[lane][commit.buf][address].word);
+        if (!commit.from_loop) commit.words.push_back(scratch_[lane][commit.buf][address].word);
       commit.written.assign(commit.words.size(), false);
       open_commits_[lane].push_back(offering_commit_[lane]);
       offering_commit_[lane] = -1;
@@ -872,6 +1285,7 @@ void RdoBench::monitor() {
         if (missing) error("%s: done with %d of %zu words not written", describe(commit).c_str(), missing,
                            commit.words.size());
         open_commits_[lane].pop_front();
+        commit.done = true;
         ++commits_done_;
         progress_cycle_ = cycle_;
       }
@@ -886,7 +1300,7 @@ void RdoBench::drive() {
   // Next CTU start once every job of the CTUs before it is accepted
   if (!ctu_offered_ && next_ctu_ < int(ctus_.size())) {
     bool ready = true;
-    for (int c = 0; c < next_ctu_ && ready; ++c)
+    for (int c = 0; c < next_ctu_ - int(spec.early_ctu) && ready; ++c)
       for (int index : ctus_[c].jobs) ready = ready && jobs_[index].accepted;
     if (!spec.overlap)
       for (const Job& job : jobs_) ready = ready && (!job.accepted || job.delivered);
@@ -898,6 +1312,7 @@ void RdoBench::drive() {
     }
     if (ready && slot >= 0) {
       ctus_[next_ctu_].slot = slot;
+      ctus_[next_ctu_].offer_cycle = cycle_;
       ctu_offered_ = true;
     }
   }
@@ -940,6 +1355,8 @@ void RdoBench::drive() {
     if (offering_commit_[lane] >= 0) {
       const Commit& commit = commits_[offering_commit_[lane]];
       *ports.commit_valid = 1;
+      *ports.commit_from_loop = commit.from_loop;
+      *ports.commit_loop_slot = uint8_t(commit.loop_slot);
       *ports.commit_scratch = commit.buf;
       *ports.commit_comp = uint8_t(commit.comp);
       *ports.commit_x4 = uint8_t(commit.x4);
@@ -975,6 +1392,11 @@ bool RdoBench::phase(int stop_after_jobs) {
     if (cycle_ - progress_cycle_ > kStuckCycles) {
       int open = 0;
       for (int lane = 0; lane < 2; ++lane) open += int(open_commits_[lane].size());
+
+      // The hang must show even when earlier mismatches used up the error lines
+      if (errors_ >= kMaxErrorLines)
+        std::printf("INFO %s: stopped at cycle %llu with no progress, %d of %zu jobs accepted, %d results\n",
+                    spec_->name.c_str(), (unsigned long long)cycle_, accepted_, jobs_.size(), delivered_);
       error("no progress for %d cycles: %d of %zu CTUs started, %d of %zu jobs accepted, %d results, %d of %zu "
             "commits done, %d open", kStuckCycles, next_ctu_, ctus_.size(), accepted_, jobs_.size(), delivered_,
             commits_done_, commits_.size(), open);
@@ -1022,14 +1444,15 @@ void RdoBench::measure() {
   std::printf("INFO %s: %d of %zu blocks coded, largest level %d, %d levels at the clipping limit, %d blocks with "
               "strong smoothing\n", spec.name.c_str(), coded, jobs_.size(), max_level, clipped, strong);
 
-  // Latency by size, chain jobs and all jobs
+  // Latency by size from the first prediction beat, chain jobs and all jobs
+  const uint64_t first_beat = dut_->lane_first_beat;
   for (int log2_size = 2; log2_size <= 5; ++log2_size) {
     std::vector<uint64_t> latencies, all, offered;
     for (const Job& job : jobs_) {
-      if (job.log2_size != log2_size || !job.seen_valid) continue;
-      all.push_back(job.valid_cycle - job.accept_cycle);
+      if (job.log2_size != log2_size || !job.seen_valid || job.loop) continue;
+      all.push_back(job.valid_cycle - job.accept_cycle - first_beat);
       if (job.chain) latencies.push_back(all.back());
-      if (job.chain) offered.push_back(job.valid_cycle - job.offer_cycle);
+      if (job.chain) offered.push_back(job.valid_cycle - job.offer_cycle - first_beat);
     }
     const int size = 1 << log2_size;
     if (spec.check_latency && log2_size == spec.chain_log2 && latencies.empty())
@@ -1042,14 +1465,33 @@ void RdoBench::measure() {
     if (latencies.empty()) continue;
     std::sort(latencies.begin(), latencies.end());
     std::sort(offered.begin(), offered.end());
-    std::printf("INFO %s: chain %dx%d latency %llu to %llu cycles over %zu jobs, %llu to %llu from the first offer\n",
+    std::printf("INFO %s: chain %dx%d latency %llu to %llu cycles over %zu jobs, %llu to %llu from the first offer, "
+                "with the first beat %llu cycles after the handshake\n",
                 spec.name.c_str(), size, size, (unsigned long long)latencies.front(),
                 (unsigned long long)latencies.back(), latencies.size(), (unsigned long long)offered.front(),
-                (unsigned long long)offered.back());
+                (unsigned long long)offered.back(), (unsigned long long)first_beat);
     if (spec.check_latency && latency_limit(log2_size) && int(latencies.back()) > latency_limit(log2_size))
       error("chain %dx%d latency %llu over the limit of %d cycles", size, size,
             (unsigned long long)latencies.back(), latency_limit(log2_size));
   }
+
+  // Chain jobs taken while their background block was still in the lane, and results that overtook it
+  if (spec.check_latency && spec.chain_log2 > 2) {
+    int beside = 0, chains = 0;
+    for (const Job& job : jobs_) {
+      if (!job.chain || job.after_taken < 0 || !job.accepted) continue;
+      const Job& background = jobs_[job.after_taken];
+      ++chains;
+      beside += !background.seen_valid || background.valid_cycle > job.accept_cycle;
+    }
+    std::printf("INFO %s: %d of %d chain jobs taken with their background block in flight, %d results out of issue "
+                "order\n", spec.name.c_str(), beside, chains, out_of_order_);
+    if (beside == 0) error("no chain job was taken while a background block was in flight");
+    if (spec.background_log2 > spec.chain_log2 && out_of_order_ == 0)
+      error("no chain result overtook a larger background block");
+  }
+  if (spec.pattern == Pattern::kLoopChain) measure_loop();
+  if (spec.early_ctu) measure_overlap();
 
   // Issue rate between accepts of one CTU
   if (spec.check_rate) {
@@ -1076,6 +1518,100 @@ void RdoBench::measure() {
               (unsigned long long)median, beats(spec.rate_log2));
     }
   }
+}
+
+// The first prediction beat of a 4x4 job is LaneLatency4x4 cycles before its result when the result port was
+// idle the cycle before. A job spliced from the PU before it must start at most 9 cycles after its source when it
+// was offered in time, and the second job of a lane's pair one cycle after the first.
+void RdoBench::measure_loop() {
+  const TestSpec& spec = *spec_;
+  const uint64_t first_beat = dut_->lane_first_beat, latency = dut_->lane_latency_4x4;
+  auto beat = [&](const Job& job) { return job.valid_cycle - latency; };
+  std::map<std::pair<int, int>, int> lane_pair;  // (PU, lane) to the branch A job
+  for (const Job& job : jobs_)
+    if (job.pu >= 0 && job.branch == 0) lane_pair[{job.ctu * 64 + job.pu, job.lane}] = job.index;
+
+  int checked = 0, late_offers = 0, unclear = 0;
+  int64_t loop_min = INT64_MAX, loop_max = INT64_MIN;
+  uint64_t start_min = ~uint64_t(0), start_max = 0;
+  for (const Job& job : jobs_) {
+    if (job.pu < 0 || !job.seen_valid) continue;
+    if (job.loop_source < 0 && job.port_clear) {
+      start_min = std::min(start_min, job.valid_cycle - job.accept_cycle);
+      start_max = std::max(start_max, job.valid_cycle - job.accept_cycle);
+    }
+
+    // The first job of each lane finds the lane free, so its result pins the first beat measure down
+    if (job.ctu == 0 && job.pu == 0 && job.valid_cycle - job.accept_cycle != first_beat + latency)
+      error("%s: result %llu cycles after the handshake on a free lane, where LaneFirstBeat and LaneLatency4x4 give "
+            "%llu", describe(job).c_str(), (unsigned long long)(job.valid_cycle - job.accept_cycle),
+            (unsigned long long)(first_beat + latency));
+    if (job.loop_source < 0) continue;
+    const Job& source = jobs_[job.loop_source];
+    if (!job.port_clear || !source.port_clear) {
+      ++unclear;
+      continue;
+    }
+    if (job.offer_cycle + first_beat > beat(source) + kLoopPeriod) {
+      ++late_offers;
+      continue;
+    }
+    uint64_t bound = beat(source) + kLoopPeriod;
+    if (job.branch == 1) {
+      const Job& first = jobs_[lane_pair[{job.ctu * 64 + job.pu, job.lane}]];
+      if (!first.port_clear) {
+        ++unclear;
+        continue;
+      }
+      bound = std::max(bound, beat(first) + 1);
+    }
+    ++checked;
+    const int64_t loop = int64_t(beat(job)) - int64_t(beat(source));
+    loop_min = std::min(loop_min, loop);
+    loop_max = std::max(loop_max, loop);
+    if (beat(job) > bound)
+      error("%s: first beat %lld cycles after that of its source, job %d, where %llu is due", describe(job).c_str(),
+            (long long)loop, source.index, (unsigned long long)(bound - beat(source)));
+  }
+  std::printf("INFO %s: %d spliced pairs timed, %lld to %lld cycles between first beats, %d offered too late, %d not "
+              "timed because the result port was busy\n", spec.name.c_str(), checked,
+              (long long)(checked ? loop_min : 0), (long long)(checked ? loop_max : 0), late_offers, unclear);
+  if (start_max)
+    std::printf("INFO %s: 4x4 loop jobs without splices return %llu to %llu cycles after the handshake, LaneFirstBeat "
+                "%llu plus LaneLatency4x4 %llu\n", spec.name.c_str(), (unsigned long long)start_min,
+                (unsigned long long)start_max, (unsigned long long)first_beat, (unsigned long long)latency);
+  if (checked == 0) error("no spliced pair could be timed");
+}
+
+// Jobs of the CTU before taken while the fill of the next one ran, from its start to the slot return
+void RdoBench::measure_overlap() {
+  int overlapped = 0, both = 0;
+  for (size_t c = 1; c < ctus_.size(); ++c) {
+    const Ctu& ctu = ctus_[c];
+    for (int index : ctus_[c - 1].jobs) {
+      const Job& job = jobs_[index];
+      if (job.accept_cycle < ctu.start_cycle || job.accept_cycle > ctu.release_cycle) continue;
+      ++overlapped;
+      for (int other : ctus_[c - 1].jobs)
+        if (other != index && jobs_[other].lane != job.lane && jobs_[other].accept_cycle == job.accept_cycle) {
+          ++both;
+          break;
+        }
+    }
+  }
+  std::printf("INFO %s: %d jobs taken during the fill of the next CTU, %d of them beside a job on the other lane\n",
+              spec_->name.c_str(), overlapped, both);
+
+  // A start waits for the jobs of the CTU two before, which used the same cache half
+  uint64_t wait_max = 0;
+  for (size_t c = 2; c < ctus_.size(); ++c) {
+    uint64_t free_cycle = ctus_[c].offer_cycle;
+    for (int index : ctus_[c - 2].jobs) free_cycle = std::max(free_cycle, jobs_[index].deliver_cycle);
+    wait_max = std::max(wait_max, ctus_[c].start_cycle - std::min(free_cycle, ctus_[c].start_cycle));
+  }
+  std::printf("INFO %s: CTU starts taken at most %llu cycles after their offer and the last result of the CTU two "
+              "before\n", spec_->name.c_str(), (unsigned long long)wait_max);
+  if (overlapped == 0) error("no job was taken while the next CTU filled the cache");
 }
 
 bool RdoBench::run(const TestSpec& spec) {
@@ -1243,6 +1779,42 @@ std::vector<TestSpec> test_list() {
   spec.background_log2 = 4;
   tests.push_back(spec);
 
+  spec.name = "latency_8x8_behind_8x8";
+  spec.seed = 40;
+  spec.chain_log2 = 3;
+  spec.background_log2 = 3;
+  tests.push_back(spec);
+
+  spec.name = "latency_8x8_behind_16x16";
+  spec.seed = 41;
+  spec.chain_log2 = 3;
+  spec.background_log2 = 4;
+  tests.push_back(spec);
+
+  spec.name = "latency_16x16_behind_4x4";
+  spec.seed = 42;
+  spec.chain_log2 = 4;
+  spec.background_log2 = 2;
+  tests.push_back(spec);
+
+  spec.name = "latency_16x16_behind_16x16";
+  spec.seed = 43;
+  spec.chain_log2 = 4;
+  spec.background_log2 = 4;
+  tests.push_back(spec);
+
+  spec.name = "latency_32x32_behind_4x4";
+  spec.seed = 44;
+  spec.chain_log2 = 5;
+  spec.background_log2 = 2;
+  tests.push_back(spec);
+
+  spec.name = "latency_32x32_behind_32x32";
+  spec.seed = 45;
+  spec.chain_log2 = 5;
+  spec.background_log2 = 5;
+  tests.push_back(spec);
+
   // Issue rate, 16 samples a cycle
   spec = TestSpec();
   spec.name = "rate_4x4";
@@ -1271,6 +1843,51 @@ std::vector<TestSpec> test_list() {
   spec.seed = 28;
   spec.rate_log2 = 5;
   spec.chroma_only = false;
+  tests.push_back(spec);
+
+  // 4x4 loop jobs and loop commits
+  spec = TestSpec();
+  spec.name = "loop_units_bd8";
+  spec.seed = 50;
+  spec.pictures = {p8, p8_offsets};
+  spec.qps = {22, 37};
+  spec.contents = {C::kRandom, C::kSmooth};
+  spec.ctus = 2;
+  spec.pattern = Pattern::kLoopUnits;
+  spec.loop_noise = true;
+  spec.stall_percent = 20;
+  tests.push_back(spec);
+
+  spec.name = "loop_units_bd10";
+  spec.seed = 51;
+  spec.pictures = {p10, p10_small};
+  spec.qps = {0, 51};
+  spec.contents = {C::kNoise, C::kRamp};
+  tests.push_back(spec);
+
+  spec = TestSpec();
+  spec.name = "loop_chain";
+  spec.seed = 52;
+  spec.pictures = {p10, p8};
+  spec.qps = {22, 32};
+  spec.contents = {C::kSmooth, C::kRandom};
+  spec.ctus = 2;
+  spec.pattern = Pattern::kLoopChain;
+  spec.loop_noise = true;
+  tests.push_back(spec);
+
+  // Both lanes on one cache half while the other fills
+  spec = TestSpec();
+  spec.name = "shared_cache";
+  spec.seed = 53;
+  spec.pictures = {p8, p10_offsets, p10, p8_small};
+  spec.qps = {22, 37, 0, 51};
+  spec.contents = {C::kRandom, C::kSmooth, C::kNoise, C::kExtreme};
+  spec.ctus = 6;
+  spec.pattern = Pattern::kSharedCache;
+  spec.early_ctu = true;
+  spec.stall_percent = 30;
+  spec.commit_percent = 30;
   tests.push_back(spec);
 
   spec = TestSpec();

@@ -57,6 +57,11 @@ module tpz_rdo_tb
     input  qp_t                         job0_qp,
     input  logic                        job0_chain,
     input  logic                        job0_scratch,
+    input  logic                        job0_ctu,
+    input  logic                        job0_loop,
+    input  logic  [      LoopSlotW-1:0] job0_loop_slot,
+    input  logic  [      LoopUnits-1:0] job0_avail,
+    input  logic  [    LoopUnits*5-1:0] job0_splice,
     input  logic  [MaxRefs*SampleW-1:0] job0_refs,
 
     // Lane 1 job
@@ -72,6 +77,11 @@ module tpz_rdo_tb
     input  qp_t                         job1_qp,
     input  logic                        job1_chain,
     input  logic                        job1_scratch,
+    input  logic                        job1_ctu,
+    input  logic                        job1_loop,
+    input  logic  [      LoopSlotW-1:0] job1_loop_slot,
+    input  logic  [      LoopUnits-1:0] job1_avail,
+    input  logic  [    LoopUnits*5-1:0] job1_splice,
     input  logic  [MaxRefs*SampleW-1:0] job1_refs,
 
     // Lane 0 result
@@ -95,26 +105,30 @@ module tpz_rdo_tb
     output logic [32*SampleW-1:0] result1_right,
 
     // Lane 0 commit
-    input  logic       commit0_valid,
-    output logic       commit0_ready,
-    input  logic       commit0_scratch,
-    input  logic [1:0] commit0_comp,
-    input  logic [3:0] commit0_x4,
-    input  logic [3:0] commit0_y4,
-    input  logic [2:0] commit0_log2_size,
-    input  logic       commit0_fs_half,
-    output logic       commit0_done,
+    input  logic                 commit0_valid,
+    output logic                 commit0_ready,
+    input  logic                 commit0_from_loop,
+    input  logic [LoopSlotW-1:0] commit0_loop_slot,
+    input  logic                 commit0_scratch,
+    input  logic [          1:0] commit0_comp,
+    input  logic [          3:0] commit0_x4,
+    input  logic [          3:0] commit0_y4,
+    input  logic [          2:0] commit0_log2_size,
+    input  logic                 commit0_fs_half,
+    output logic                 commit0_done,
 
     // Lane 1 commit
-    input  logic       commit1_valid,
-    output logic       commit1_ready,
-    input  logic       commit1_scratch,
-    input  logic [1:0] commit1_comp,
-    input  logic [3:0] commit1_x4,
-    input  logic [3:0] commit1_y4,
-    input  logic [2:0] commit1_log2_size,
-    input  logic       commit1_fs_half,
-    output logic       commit1_done,
+    input  logic                 commit1_valid,
+    output logic                 commit1_ready,
+    input  logic                 commit1_from_loop,
+    input  logic [LoopSlotW-1:0] commit1_loop_slot,
+    input  logic                 commit1_scratch,
+    input  logic [          1:0] commit1_comp,
+    input  logic [          3:0] commit1_x4,
+    input  logic [          3:0] commit1_y4,
+    input  logic [          2:0] commit1_log2_size,
+    input  logic                 commit1_fs_half,
+    output logic                 commit1_done,
 
     // Final store writes
     output logic                 fs0_en,
@@ -126,7 +140,11 @@ module tpz_rdo_tb
     output logic                 fs1_half,
     output logic [  FsAddrW-1:0] fs1_addr,
     output logic [BlkReconW-1:0] fs1_recon,
-    output logic [BlkLevelW-1:0] fs1_levels
+    output logic [BlkLevelW-1:0] fs1_levels,
+
+    // Lane timing for the measurements
+    output int lane_first_beat,
+    output int lane_latency_4x4
 );
 
   tpz_cfg_if cfg ();
@@ -206,6 +224,11 @@ module tpz_rdo_tb
   assign job0.job.qp = job0_qp;
   assign job0.job.chain = job0_chain;
   assign job0.job.scratch = job0_scratch;
+  assign job0.job.ctu = job0_ctu;
+  assign job0.job.loop = job0_loop;
+  assign job0.job.loop_slot = job0_loop_slot;
+  assign job0.job.avail = job0_avail;
+  assign job0.job.splice = job0_splice;
   assign job0.job.refs = job0_refs;
 
   assign job1.valid = job1_valid;
@@ -220,6 +243,11 @@ module tpz_rdo_tb
   assign job1.job.qp = job1_qp;
   assign job1.job.chain = job1_chain;
   assign job1.job.scratch = job1_scratch;
+  assign job1.job.ctu = job1_ctu;
+  assign job1.job.loop = job1_loop;
+  assign job1.job.loop_slot = job1_loop_slot;
+  assign job1.job.avail = job1_avail;
+  assign job1.job.splice = job1_splice;
   assign job1.job.refs = job1_refs;
 
   // Results
@@ -244,6 +272,8 @@ module tpz_rdo_tb
   // Commits
   assign commit0.valid = commit0_valid;
   assign commit0_ready = commit0.ready;
+  assign commit0.commit.from_loop = commit0_from_loop;
+  assign commit0.commit.loop_slot = commit0_loop_slot;
   assign commit0.commit.scratch = commit0_scratch;
   assign commit0.commit.comp = comp_e'(commit0_comp);
   assign commit0.commit.x4 = commit0_x4;
@@ -254,6 +284,8 @@ module tpz_rdo_tb
 
   assign commit1.valid = commit1_valid;
   assign commit1_ready = commit1.ready;
+  assign commit1.commit.from_loop = commit1_from_loop;
+  assign commit1.commit.loop_slot = commit1_loop_slot;
   assign commit1.commit.scratch = commit1_scratch;
   assign commit1.commit.comp = comp_e'(commit1_comp);
   assign commit1.commit.x4 = commit1_x4;
@@ -273,6 +305,9 @@ module tpz_rdo_tb
   assign fs1_addr = fs_wr1.addr;
   assign fs1_recon = fs_wr1.recon;
   assign fs1_levels = fs_wr1.levels;
+
+  assign lane_first_beat = tpz_rdo_pkg::LaneFirstBeat;
+  assign lane_latency_4x4 = tpz_rdo_pkg::LaneLatency4x4;
 
   tpz_rdo u_rdo (
       .clk      (clk),

@@ -202,17 +202,22 @@ Lanes
 -----
 
 tpz_tree issues jobs to the two lanes of tpz_rdo. A job is one transform block
-of one component with one mode and its ``4N + 1`` reference samples after
-substitution. The lane smooths the references itself, predicts, transforms,
-quantizes, reconstructs and writes the block's levels and samples into one of
-its two scratch buffers. The result returns the job's ID, ``D``, the rate of
-the block (coded block flag and levels), the coded block flag and the bottom
-row and right column of the reconstruction. A commit copies a square region
-of a scratch buffer into the final store through the lane's ``tpz_fs_wr_if``
-port, one word a cycle, and pulses ``done`` with the last word. Lane ``L``
-writes bank ``L``. The last scratch write of a job lands at the end of the
-first cycle its result is valid, and a commit reads from the cycle after it is
-taken, so a commit taken with the result or later sees the job's data.
+of one component with one mode and its ``4N + 1`` reference samples. The lane
+smooths the references itself, predicts, transforms, quantizes, reconstructs
+and writes the block's levels and samples into one of its two scratch buffers,
+or into a slot of its loop store for a loop job. The result returns the job's
+ID, ``D``, the rate of the block (coded block flag and levels), the coded block
+flag and the bottom row and right column of the reconstruction. A commit
+copies a square region of a scratch buffer, or one loop slot, into the final
+store through the lane's ``tpz_fs_wr_if`` port, one word a cycle, and pulses
+``done`` with the last word. Lane ``L`` writes bank ``L``.
+
+Each lane has two paths. Loop jobs (``loop`` set, always 4x4) take the loop
+path, and every other job takes the block path, 4x4 blocks included. The paths
+share only the job port, the original cache read, the result port and the
+commit port, so a loop job never waits for a block to pass through the lane.
+The lane module takes a ``LaneIndex`` parameter, because a splice names its
+source lane by number.
 
 CTU start and original cache
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -294,12 +299,11 @@ takes two beats, which we fold into an even half for the 16-point unit and an
 odd half with its own products, so 32x32 coefficients leave the column pass as
 even rows then odd rows of each column.
 
-A 4x4 block is one beat and needs no transposer, because the beat already
-holds the whole block. It takes the short path (``tpz_rdo_short``) in place of
-the four long passes. One unit runs the forward row and column passes in two
-cycles and another runs both inverse passes in two cycles, with the turn
-between the passes done by wiring. Quantization, dequantization, rate and
-reconstruction are shared with the long pipeline.
+A 4x4 block on the block path is one beat and needs no transposer. It takes
+the short path (``tpz_rdo_short``) in place of the four long passes, where one
+unit runs both forward passes in two cycles and another both inverse passes,
+with the turn between the passes done by wiring. Quantization, dequantization,
+rate and reconstruction are shared with the long pipeline.
 
 The transposers keep element ``(a, c)`` in one of sixteen banks chosen so that
 a row beat and a column beat each touch every bank once:
@@ -326,32 +330,117 @@ short path, forward or inverse              2
 each pass of a 32-point line                +1
 ==========================================  ======
 
-The result is presented in the cycle the SSE is complete when the result port
-is free. Otherwise it waits in the lane's result queue and leaves in context
-order. The lane spaces its accepts so that the beats of two jobs never meet:
-after a job of ``n`` beats at cycle ``s``, a job of ``n'`` beats is taken at
-``s' >= s + n`` and ``s' + 2n' + E' >= s + 3n + E``. ``E`` is 4 for a 32x32
+The block path spaces its accepts so that the beats of two of its jobs never
+meet: after a job of ``n`` beats at cycle ``s``, a job of ``n'`` beats is taken
+at ``s' >= s + n`` and ``s' + 2n' + E' >= s + 3n + E``. ``E`` is 4 for a 32x32
 block, -10 for a 4x4 block (the cycles its short path saves) and 0 otherwise.
 Same-size jobs therefore follow at one per ``n`` cycles (a 4x4 every cycle, a
 32x32 every 64), and a small job after a large one waits until the large one
-has passed its second transposer. For example, a 4x4 job after an 8x8 job is
-taken 20 cycles later, and its result comes one cycle after the 8x8 result.
+has passed its second transposer. For example, a 4x4 block-path job after an
+8x8 job is taken 20 cycles later. Loop jobs do not count in this rule.
 
-=================  =====  ===================  ===================
-Block              Beats  From first beat      From job accept
-=================  =====  ===================  ===================
-4x4                1      9                    13
-8x8                4      28                   32
-16x16              16     64                   68
-32x32              64     212                  216
-=================  =====  ===================  ===================
+A 4x4 luma job on the block path may also splice and substitute its
+references like a loop job (see below). Since nothing on the block path waits
+after the accept, such a job is taken only once every block it splices from is
+reconstructed.
 
-The table gives cycles to the result with the result port ready, as ``make
-test-rdo`` measures them (its latency tests print both counts). The 8x8 and
-16x16 figures meet the 28 and 64 cycles that the schedule needs for dependency
-chains when counted from the first prediction beat, and 32x32 is 2 cycles
-over 210. Chain jobs are not yet read out ahead of background blocks, and
-results return in issue order.
+4x4 loop
+~~~~~~~~
+
+The loop path closes the 4x4 loop of the architecture. Each PU after the first
+is predicted from both candidates' reconstructions of the PU before it, so
+each lane takes two loop jobs per PU, the candidate spliced from branch A and
+then from branch B. A loop job's first prediction beat comes exactly 9 cycles
+(``LaneLoopTurn``) after the first beat of the job it splices from, on the same
+lane or on the other one, provided the splicing job was taken at least two
+cycles before that source's reconstruction is formed. In practice tpz_tree
+offers the next PU's jobs as soon as the current PU's jobs are taken.
+
+Taken loop jobs wait in a queue of two. The head starts once it is two cycles
+old, its original is read or being read, and every source it splices from is
+reconstructed. The original is read as soon as a cache port is free, which
+can be well before the start. From the start the path is fixed:
+
+==============================================  =====
+Step                                            Cycle
+==============================================  =====
+splicing, substitution, mode setup (start)      0
+prediction (``tpz_rdo_pred4``)                  1
+first (and only) prediction beat                2
+forward short path                              2 to 4
+quantization, levels to the loop store          4 to 6
+dequantization                                  6 to 7
+inverse short path                              7 to 9
+reconstruction formed, loop store written       9
+result valid                                    11
+==============================================  =====
+
+The reconstruction formed in cycle 9 is shown to both lanes in the same
+cycle, so a job waiting on it starts then and has its first beat in cycle 11,
+9 cycles after its source's. The loop path has its own predictor for 4x4
+blocks, short paths, quantizer, dequantizer, rate and reconstruction, built
+from the block path's modules except for the predictor. The predictor picks
+the angular reference positions from the mode in the start cycle and the
+sample values in the next, because a 4x4 block needs no smoothing.
+
+Splicing replaces a reference unit with the edge of a reconstruction in the
+loop store: the left and below-left units with the right column of the source
+block (``p(-1, y) = right[y mod 4]``), the above and above-right units with its
+bottom row and the corner with its bottom-right sample. Substitution then
+treats every unit with a clear ``avail`` bit as missing. Units are whole, so a
+missing unit copies the last sample of the nearest available unit before it in
+the scan, units before the first available one copy that unit's first sample,
+and with no unit available every reference is ``1 << (BD - 1)``. For example,
+with ``avail = 5'b00110`` the below-left unit takes ``refs[4]``, and the above
+and above-right units take ``refs[8]``. Splice and ``avail`` are ignored for
+chroma jobs.
+
+The loop store holds 8 slots per lane, each one 4x4 word of 16 samples and
+16 levels in raster order, 3,328 flop bits in all. A slot is marked pending
+from the cycle a loop job naming it is taken until that job's reconstruction
+is written, and only the newest job of a slot clears the mark. Each lane shows
+the other its slots' ready bits and edges on ``loop_link_t``, with a slot
+being written in the current cycle already shown as ready with the new edges.
+
+A loop job reads its original through the lane's cache port in a cycle the
+block path leaves free. The block path has priority there, because it never
+stalls. While a block is in its prediction beats (4, 16 or 64 cycles for 8x8,
+16x16 and 32x32), the loop path asks the other lane over ``loop_link_t`` to
+read for it instead. The other lane lends its port in any cycle neither of its
+own paths reads, and passes the samples back a cycle later. The 9-cycle turn
+can therefore only slip when both lanes are predicting blocks at once.
+
+Results
+~~~~~~~
+
+The two paths merge at the result port. The block path goes first, and a loop
+result waits in a queue of 16 contexts, one per loop job taken and not yet
+returned, so loop jobs beyond 16 in flight are not taken. Block results leave
+in block issue order and loop results in loop issue order, so results of the
+two paths may pass each other and tpz_tree matches them by ID. A result that
+is not taken keeps the port until it is. The last scratch write of a
+block-path job lands at the end of the first cycle its result is valid, and a
+loop job's word is in the loop store from the cycle before its result.
+
+The table gives the cycles to the result with the result port ready, as
+``make test-rdo`` measures them. Every job taken on a free lane with its
+sources ready has its first prediction beat ``LaneFirstBeat`` (4) cycles after
+the accept, on either path, and ``tpz_rdo_pkg`` keeps these figures as
+``LaneLatency4x4`` to ``LaneLatency32x32``.
+
+=================  =====  ===============  ===============
+Block              Beats  From first beat  From job accept
+=================  =====  ===============  ===============
+4x4, either path   1      9                13
+8x8                4      28               32
+16x16              16     64               68
+32x32              64     212              216
+=================  =====  ===============  ===============
+
+The 8x8 and 16x16 figures meet the 28 and 64 cycles that the schedule needs
+for dependency chains, and 32x32 is 2 cycles over 210. Chain jobs are not yet
+read out ahead of background blocks on the block path, so a chain job behind a
+large block still waits for the spacing rule above.
 
 Scratch and commits
 ~~~~~~~~~~~~~~~~~~~
@@ -360,8 +449,12 @@ Each lane has two scratch buffers of 384 words at final store addresses, split
 into eight banks by ``(bx + by) mod 8`` for the 4x4 block ``(bx, by)``. Levels
 arrive in column beats and samples in row beats, so each is gathered until it
 completes a column or a row of block words (up to eight), and the group is
-written in one cycle. A commit is taken when the lane's previous commit has
-issued its last read, so commits of a lane finish in order.
+written in one cycle. A commit with ``from_loop`` set copies slot
+``loop_slot`` of the lane's loop store to the final store word of its 4x4
+block instead, in one cycle. A commit is taken when the lane's previous commit
+has issued its last read, so commits of a lane finish in order, loop commits
+included, and a commit reads from the cycle after it is taken, so one taken
+with the result or later sees the job's data.
 
 Final store
 -----------

@@ -178,23 +178,68 @@ module tpz_rdo_pred
     endcase
   end
 
-  // DC sum, from the references as given because DC is never smoothed
+  // DC sum, from the references as given because DC is never smoothed. We add
+  // eight partial sums of eight samples here and their total in the next cycle,
+  // because one 64-sample add does not fit a cycle.
   localparam int unsigned DcW = SampleW + 7;
+  localparam int unsigned DcPartW = SampleW + 3;
+  localparam int unsigned DcParts = 8;
+  localparam int unsigned DcHalf = 32;
 
-  logic [DcW-1:0] dc_sum_q;
+  sample_t [2*DcHalf-1:0] dc_terms;
+  logic [DcParts-1:0][DcPartW-1:0] dc_part_q;
 
-  always_ff @(posedge clk) begin
-    logic [DcW-1:0] sum;
-    sum = DcW'(1) << setup_in.log2_size;
-    for (int i = 0; i < 32; i++) begin
+  always_comb begin
+    for (int i = 0; i < DcHalf; i++) begin
+      dc_terms[2*i]   = '0;
+      dc_terms[2*i+1] = '0;
       case (setup_in.log2_size)
-        3'd2: if (i < 4) sum = sum + DcW'(refs_in[7-i]) + DcW'(refs_in[9+i]);
-        3'd3: if (i < 8) sum = sum + DcW'(refs_in[15-i]) + DcW'(refs_in[17+i]);
-        3'd4: if (i < 16) sum = sum + DcW'(refs_in[31-i]) + DcW'(refs_in[33+i]);
-        default: sum = sum + DcW'(refs_in[63-i]) + DcW'(refs_in[65+i]);
+        3'd2: begin
+          if (i < 4) begin
+            dc_terms[2*i]   = refs_in[7-i];
+            dc_terms[2*i+1] = refs_in[9+i];
+          end
+        end
+        3'd3: begin
+          if (i < 8) begin
+            dc_terms[2*i]   = refs_in[15-i];
+            dc_terms[2*i+1] = refs_in[17+i];
+          end
+        end
+        3'd4: begin
+          if (i < 16) begin
+            dc_terms[2*i]   = refs_in[31-i];
+            dc_terms[2*i+1] = refs_in[33+i];
+          end
+        end
+        default: begin
+          dc_terms[2*i]   = refs_in[63-i];
+          dc_terms[2*i+1] = refs_in[65+i];
+        end
       endcase
     end
-    dc_sum_q <= sum;
+  end
+
+  always_ff @(posedge clk) begin
+    for (int part = 0; part < DcParts; part++) begin
+      logic [3:0][DcPartW-1:0] pair;
+      for (int j = 0; j < 4; j++) begin
+        pair[j] = DcPartW'(dc_terms[8*part+2*j]) + DcPartW'(dc_terms[8*part+2*j+1]);
+      end
+      dc_part_q[part] <= (pair[0] + pair[1]) + (pair[2] + pair[3]);
+    end
+  end
+
+  // Total of the partial sums with the rounding term
+  logic [DcW-1:0] dc_sum;
+
+  always_comb begin
+    logic [3:0][DcW-1:0] pair;
+    for (int j = 0; j < 4; j++) begin
+      pair[j] = DcW'(dc_part_q[2*j]) + DcW'(dc_part_q[2*j+1]);
+    end
+    dc_sum = (pair[0] + pair[1]) + (pair[2] + pair[3])
+        + (DcW'(1) << setup_q[0].log2_size);
   end
 
   // Angular reference of the mode, ext[i + ExtLow] = ref[i] for i = -32 .. 65
@@ -203,7 +248,7 @@ module tpz_rdo_pred
   sample_t dc;
 
   assign vertical = setup_q[0].mode >= 6'd18;
-  assign dc = SampleW'(dc_sum_q >> (setup_q[0].log2_size + 3'd1));
+  assign dc = SampleW'(dc_sum >> (setup_q[0].log2_size + 3'd1));
 
   always_comb begin
     logic signed [13:0] inverse;

@@ -14,7 +14,7 @@
 
 namespace {
 
-constexpr int kShapes = 16;
+constexpr int kShapes = 18;
 constexpr int kDataWords = 768 / 32;
 constexpr long kDefaultCycles = 40000;
 

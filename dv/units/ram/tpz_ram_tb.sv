@@ -1,6 +1,6 @@
 // Every RAM wrapper shape of the design side by side, plus shapes that reach the other macros
 module tpz_ram_tb #(
-    localparam int unsigned NumShapes = 16,
+    localparam int unsigned NumShapes = 18,
     localparam int unsigned AddrMaxW  = 16,
     localparam int unsigned DataMaxW  = 768
 ) (
@@ -22,7 +22,7 @@ module tpz_ram_tb #(
     int unsigned width;
   } shape_t;
 
-  // Shapes as instantiated in the design, then three for the remaining macros
+  // Shapes as instantiated in the design, three for the remaining macros, then two more of the design
   function automatic shape_t shape(int unsigned index);
     case (index)
       0: return '{1'b0, 192, 320};  // source slot
@@ -34,13 +34,15 @@ module tpz_ram_tb #(
       6: return '{1'b0, 512, 60};  // decision list
       7: return '{1'b1, 128, 320};  // rough-search above line
       8: return '{1'b1, 682, 20};  // candidate store
-      9: return '{1'b1, 128, 80};  // original sample cache bank
+      9: return '{1'b1, 384, 40};  // original sample cache bank
       10: return '{1'b1, 16, 256};  // level delay, kept in flops
       11: return '{1'b1, 64, 320};  // prediction delay
       12: return '{1'b1, 32, 705};  // lane results
       13: return '{1'b0, 4096, 10};
       14: return '{1'b0, 256, 512};
-      default: return '{1'b0, 64, 512};
+      15: return '{1'b0, 64, 512};
+      16: return '{1'b1, 128, 40};  // edge map bank
+      default: return '{1'b1, 96, 256};  // scratch levels
     endcase
   endfunction
 

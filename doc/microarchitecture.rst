@@ -522,11 +522,22 @@ slot are back. No step waits for jobs that its decision does not need.
   more than one candidate wait for the winner, because their chroma would
   hold up the luma candidates in the lanes.
 * NxN (``tpz_tree_nxn``). The PUs take one step each, with both candidates
-  side by side. The 2Nx2N chroma runs beside them. The NxN chroma needs only
-  the mode of PU 0 and the references outside the CU, so it starts as soon as
-  PU 0 is decided and the 2Nx2N chroma is done, and runs beside PUs 1 to 3.
-  When PU 0 takes the 2Nx2N luma mode, the NxN chroma would code the same
-  4x4 blocks in the same modes, so it takes the 2Nx2N chroma result as it is.
+  side by side. Every candidate is a loop job, which writes its levels and
+  samples into a slot of its lane's loop store rather than into a scratch
+  buffer. A candidate on scratch slot ``s`` runs on lane ``s[0]`` in loop slot
+  ``{s[1], PU}``, so the eight jobs of one CU never share a loop slot. The
+  scratch slot still names the candidate's accumulator and edge map. The
+  units of the next PU that lie inside the CU are spliced from the winners'
+  loop slots, so they need no edge map write and gather. We send a 4x4 luma
+  loop job with its references unsubstituted and one avail bit per reference
+  unit (below-left, left, corner, above and above-right), and the lane
+  substitutes them. A winning NxN hypothesis is
+  committed from the loop stores with ``from_loop``. The 2Nx2N chroma runs
+  beside the PUs. The NxN chroma needs only the mode of PU 0 and the
+  references outside the CU, so it starts as soon as PU 0 is decided and the
+  2Nx2N chroma is done, and runs beside PUs 1 to 3. When PU 0 takes the 2Nx2N
+  luma mode, the NxN chroma would code the same 4x4 blocks in the same modes,
+  so it takes the 2Nx2N chroma result as it is.
 
 For an 8x8 CU with both hypotheses the order is therefore:
 
@@ -573,9 +584,10 @@ chroma candidates            every slot but the current best and
 Luma and chroma words sit at different addresses, so a slot can hold the luma
 of one hypothesis and the chroma of another. This is what lets the NxN chroma
 run beside the NxN PUs. A job waits while a commit of its lane that reads its
-words is queued or running, and a commit waits while a commit of the other
-lane that writes its words is running. Commits keep program order in one
-queue.
+words is queued or running, and a loop job waits in the same way while a
+commit of its lane still reads its loop slot. A commit waits while a commit of
+the other lane that writes its words is running. Commits keep program order
+in one queue.
 
 Finalize
 ~~~~~~~~

@@ -212,6 +212,8 @@ module tpz_tree_fin
         commit_req.x4 = cu_x4 + {3'b000, commit_step[0]};
         commit_req.y4 = cu_y4 + {3'b000, commit_step[1]};
         commit_req.log2_size = 3'd2;
+        commit_req.from_loop = 1'b1;
+        commit_req.loop_slot = {slot[1], commit_step[1:0]};
       end else begin
         commit_req.x4 = cu_x4 + (commit_step[0] ? block_units : 4'd0);
         commit_req.y4 = cu_y4 + (commit_step[1] ? block_units : 4'd0);

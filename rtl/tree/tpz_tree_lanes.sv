@@ -99,6 +99,8 @@ module tpz_tree_lanes
   region_t issued[NumLanes][CommitDepth];
   logic [NumLanes-1:0][CommitDepth-1:0] issued_busy;
   logic [NumLanes-1:0][CommitDepth-1:0] issued_buf;
+  logic [NumLanes-1:0][CommitDepth-1:0] issued_loop;
+  logic [NumLanes-1:0][CommitDepth-1:0][LoopSlotW-1:0] issued_loop_slot;
   logic [NumLanes-1:0][CommitPtrW-1:0] issued_head;
   logic [NumLanes-1:0][CommitPtrW-1:0] issued_tail;
 
@@ -112,7 +114,8 @@ module tpz_tree_lanes
     return region;
   endfunction
 
-  // A job may not write scratch words that a commit of its lane still reads
+  // A job may not write scratch words or a loop slot that a commit of its lane
+  // still reads
   logic req_blocked;
   region_t req_region;
   logic req_lane;
@@ -126,7 +129,12 @@ module tpz_tree_lanes
     req_blocked = 1'b0;
     for (int q = 0; q < CommitDepth; q++) begin
       if (CommitPtrW'(q) < queue_count[CommitPtrW-1:0] || queue_count[CommitPtrW]) begin
-        if (queue[q].lane == req_lane && queue[q].commit.scratch == req_buf && overlap(
+        if (queue[q].lane == req_lane && queue[q].commit.from_loop && req.loop
+            && queue[q].commit.loop_slot == req.loop_slot) begin
+          req_blocked = 1'b1;
+        end
+        if (queue[q].lane == req_lane && !queue[q].commit.from_loop && !req.loop
+            && queue[q].commit.scratch == req_buf && overlap(
                 commit_region(
                     queue[q].commit.comp,
                     queue[q].commit.x4,
@@ -139,7 +147,12 @@ module tpz_tree_lanes
         end
       end
       for (int l = 0; l < NumLanes; l++) begin
-        if (issued_busy[l][q] && l == int'(req_lane) && issued_buf[l][q] == req_buf && overlap(
+        if (issued_busy[l][q] && l == int'(req_lane) && issued_loop[l][q] && req.loop
+            && issued_loop_slot[l][q] == req.loop_slot) begin
+          req_blocked = 1'b1;
+        end
+        if (issued_busy[l][q] && l == int'(req_lane) && !issued_loop[l][q] && !req.loop
+            && issued_buf[l][q] == req_buf && overlap(
                 issued[l][q], req_region
             )) begin
           req_blocked = 1'b1;
@@ -175,6 +188,8 @@ module tpz_tree_lanes
   logic stage_move;
   logic [1:0] staged_next;
   logic [MaxRefs-1:0][SampleW-1:0] subst_refs;
+  logic stage_splices;
+  logic [LoopUnits-1:0] stage_avail;
 
   assign stage_valid = staged_count != '0;
   assign stage_req = staged[0].req;
@@ -220,6 +235,20 @@ module tpz_tree_lanes
       .refs_out    (subst_refs)
   );
 
+  // A 4x4 luma loop job goes out unsubstituted with one avail bit per unit,
+  // because its spliced units are not known until the lane reads them
+  always_comb begin
+    stage_splices = stage_req.loop && stage_req.comp == CompY;
+    stage_avail[0] = staged[0].avail[0];
+    stage_avail[1] = staged[0].avail[4];
+    stage_avail[2] = staged[0].avail[8];
+    stage_avail[3] = staged[0].avail[9];
+    stage_avail[4] = staged[0].avail[13];
+    for (int u = 0; u < LoopUnits; u++) begin
+      if (stage_req.splice[u].take) stage_avail[u] = 1'b1;
+    end
+  end
+
   // Lane registers
   job_t job_q[NumLanes];
 
@@ -253,11 +282,11 @@ module tpz_tree_lanes
         job_q[l].chain     <= stage_req.chain;
         job_q[l].scratch   <= stage_req.slot[1];
         job_q[l].ctu       <= ctu_half;
-        job_q[l].loop      <= 1'b0;
-        job_q[l].loop_slot <= '0;
-        job_q[l].avail     <= '1;
-        job_q[l].splice    <= '0;
-        job_q[l].refs      <= subst_refs;
+        job_q[l].loop      <= stage_req.loop;
+        job_q[l].loop_slot <= stage_req.loop_slot;
+        job_q[l].avail     <= stage_splices ? stage_avail : '1;
+        job_q[l].splice    <= stage_splices ? stage_req.splice : '0;
+        job_q[l].refs      <= stage_splices ? staged[0].refs : subst_refs;
       end
     end
   end
@@ -418,6 +447,8 @@ module tpz_tree_lanes
         commit_q[l] <= head.commit;
         issued[l][issued_tail[l]] <= head_region;
         issued_buf[l][issued_tail[l]] <= head.commit.scratch;
+        issued_loop[l][issued_tail[l]] <= head.commit.from_loop;
+        issued_loop_slot[l][issued_tail[l]] <= head.commit.loop_slot;
       end
     end
   end

@@ -98,7 +98,21 @@ module tpz_tree_nxn
   assign mpm_above = pu[1] ? mode[pu-2'd2] : above_mode;
   assign mpm = mpm_list(mpm_left, mpm_above);
 
-  // Jobs of the current PU
+  // Jobs of the current PU. Every candidate is a loop job in slot {buffer, PU}
+  // of its lane, and the edges inside the CU come from the earlier winners.
+  localparam int unsigned UnitLeft = 1;
+  localparam int unsigned UnitCorner = 2;
+  localparam int unsigned UnitAbove = 3;
+  localparam int unsigned UnitAboveRight = 4;
+
+  function automatic splice_t winner_splice(input logic [1:0] source_pu);
+    splice_t source;
+    source.take = 1'b1;
+    source.lane = blk_slot[source_pu][0];
+    source.slot = {blk_slot[source_pu][1], source_pu};
+    return source;
+  endfunction
+
   always_comb begin
     req = '0;
     req.chain = 1'b1;
@@ -113,6 +127,21 @@ module tpz_tree_nxn
     req.mode = cand[pu][issue_index[1:0]];
     req.slot = issue_index == 4'd0 ? slot_a : slot_b;
     req.src = MapW'(slot_a);
+    req.loop = 1'b1;
+    req.loop_slot = {req.slot[1], pu};
+    case (pu)
+      2'd1: req.splice[UnitLeft] = winner_splice(2'd0);
+      2'd2: begin
+        req.splice[UnitAbove] = winner_splice(2'd0);
+        req.splice[UnitAboveRight] = winner_splice(2'd1);
+      end
+      2'd3: begin
+        req.splice[UnitLeft] = winner_splice(2'd2);
+        req.splice[UnitCorner] = winner_splice(2'd0);
+        req.splice[UnitAbove] = winner_splice(2'd1);
+      end
+      default: ;
+    endcase
   end
 
   assign req_valid = state == StIssue && issue_index < pu_jobs;

@@ -33,6 +33,9 @@ package tpz_tree_pkg;
     logic [3:0] trial_y4;
     logic [2:0] trial_log2;
     logic [CbfIdxW-1:0] cbf_idx;
+    logic loop;
+    logic [LoopSlotW-1:0] loop_slot;
+    splice_t [LoopUnits-1:0] splice;
   } req_t;
 
   // What comes back to the evaluation with a result

@@ -179,10 +179,12 @@ now states a lane latency per block size.
      - the lane latency of a chain job scales with its size (8x8 at most 28,
        16x16 at most 64, 32x32 at most 210 cycles) and the next dependent
        job is issued within 2 cycles
-     - ``make test-rdo`` checks each latency with background blocks on the
-       lane and fails it for now (32, 68 and 216 cycles from job accept,
-       listed as known failures); ``make test-top`` reports cycles per CTU
-       in ranges {2,3} and {1,2}, also over budget and listed
+     - ``make test-rdo`` checks each latency from the first prediction beat
+       with a background block of each size on the lane: 8x8 and 16x16 meet
+       28 and 64 behind an equal or smaller block, and the seven tests with a
+       larger block ahead or a 32x32 chain job (212 cycles) fail, listed as
+       known failures; ``make test-top`` reports the CTU period in ranges
+       {3,4}, {2,3} and {1,2}, also over budget and listed
    * - 17
      - Once latency scales with size, a large background block holds a
        small chain block behind it in the same lane, and an 8x8 candidate
@@ -191,10 +193,11 @@ now states a lane latency per block size.
      - 4x4 blocks take a one-beat path without a transposer, the block
        path's transposers are double-buffered with chain jobs read out first,
        and results return by job ID out of issue order
-     - the 4x4 path is built and ``make test-rdo`` measures chain latency
-       beside background blocks; chain priority and out-of-order results are
-       not built yet, and ``make test-top`` reports cycles per CTU in {3,4}
-       over budget
+     - the loop path is built, and ``make test-rdo`` (``loop_chain``) runs a
+       PU chain of loop jobs with block-path jobs on the same lane and
+       measures the 9-cycle turn; chain priority on the block path and
+       out-of-order results other than between the two paths are not built
+       yet, and ``make test-top`` reports the CTU period in {3,4} over budget
    * - 18
      - Starting the next 8x8 CU from the first-ranked candidate's
        reconstruction helps only where that candidate wins, so a CTU where
@@ -222,4 +225,4 @@ now states a lane latency per block size.
        (algorithm specification, Nominal count and cycle guard)
      - the nominal count is checked against the model in every top-level
        test; the assertion in tpz_tree's checker against measured cycles is
-       switched off, because real cycles are about twice the count
+       switched off, because real cycles are 1.5 to 2 times the count

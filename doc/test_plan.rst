@@ -63,7 +63,9 @@ guards              CTUs that reached each guard level
 ==================  ==========================================================
 
 ``--period-budget`` fails a test whose period is above the budget, and
-``--ctu-budget`` one whose cycles/CTU is. Target 1 of the requirements is
+``--ctu-budget`` one whose cycles/CTU is. The summary also gives the worst
+steady-state period, the longest interval between two packet ends within a
+picture, and the CTU where it occurred. Target 1 of the requirements is
 3,000 cycles per CTU for a whole 2160p picture at a 200-cycle latency and 10%
 stalls on both streams.
 
@@ -117,7 +119,34 @@ Test                                    What it shows
 ``search_settings_back_to_back``        pictures that change the depth range,
                                         caps, RDO counts, strong smoothing,
                                         transform split and guard levels
+``cycles_target_noise_*``               target 1 at an explicit 200-cycle
+                                        latency and 10% stalls, reset settings
+                                        and the three ranges, cycles/CTU and
+                                        period held to 3,000
+``random_mixed_*``,                     random settings, sizes and formats
+``random_spec33_*``,                    (see below), the next three pinned to
+``random_spec44_*``, ``random_flat_*``  depth 3 or 4 with the transform split,
+                                        or on flat content
+``tu_split_depth33_rdo2``               8x8 CUs trying the 4x4 transform split
+                                        with two candidates, so the next CU is
+                                        issued from the first-ranked candidate
+                                        and again when the other one wins
+``random_init_seed3``, ``11``           other random initial states, for state
+                                        that reset leaves alone
 ======================================  =======================================
+
+``--random SEED`` draws, for each of a few pictures, a window of one
+``--source`` picture in steps of 8, its format, bit depth, QP, chroma offsets,
+table bank and every search setting. The guard levels are drawn as never
+reached, at their reset values, the split level alone, or both between 100 and
+3,000 cycles, so both levels also trip in mid-CTU. A source can pin settings
+(``--source noise_352x288:depth=3-3:tu_split=1``). The run prints every drawn
+picture as the ``--pic`` argument that repeats it, and ``crop=WxH+X+Y`` takes
+that window of a picture.
+
+A test marked ``known=cycle-budget`` may fail its cycle budget alone. The
+harness exits with 3 when missed budgets are its only errors, so such a test
+that loses bit-exactness fails the run like any other.
 
 On flat mid-level content every mode predicts the source exactly, so the
 decisions rest on the rates and the fixed order of the specification. Every
@@ -133,10 +162,11 @@ mutant runs.
 
 ``make perf`` runs the tests marked ``set=perf`` in the list, which are not
 part of ``make test`` or CI because each simulates millions of cycles. They
-are a 1920x1080 P010 mandelbrot picture at QP 27 (``edge_1080p_*``) and the
+are a 1920x1080 P010 mandelbrot picture at QP 27 (``edge_1080p_*``), the
 target 1 run (``target_2160p_*``), a 3840x2160 P010 picture of 10-bit noise at
 QP 22 with the reset settings, whose cycles/CTU and period must both be at
-most 3,000. The harness simulates about 7,500 cycles a second with the
+most 3,000, a 3840x256 stripe of the same picture (``target_stripe_*``), and
+eight longer random runs of 60 CTUs per picture. The harness simulates about 7,500 cycles a second with the
 checkers, so the 2160p picture will take about 14 minutes once it meets the
 target.
 
@@ -158,8 +188,16 @@ Test                        What it shows
                             model's lane job, the committed final-store
                             words, both lanes at once, results matched by ID,
                             commits in order, issue rate, the chain latency
-                            of each size behind a background block, random
-                            gaps, back-pressure and reset in mid-traffic
+                            of each size behind a background block of each
+                            size, random gaps, back-pressure and reset in
+                            mid-traffic, loop jobs of every 4x4 mode with
+                            each reference unit spliced from either lane and
+                            substituted in the lane, commits from loop
+                            slots, a PU chain of loop jobs with its 9-cycle
+                            turn (the first beat taken as the result cycle
+                            less ``LaneLatency4x4`` where the result port was
+                            free), and jobs of one cache half while the next
+                            CTU fills the other
 ``test-rmd``                the candidate store of whole pictures against the
                             model's rough search in the depth ranges {0,1}
                             to {3,4} and 0 to 4, both bit depths, strong
@@ -171,61 +209,71 @@ Test                        What it shows
 Results
 -------
 
-The table below is the run of ``make test-top`` inside one ``.ci/run`` on
-eight cores, with the whole design. Every test that compares streams is
-bit-exact with all three invariants and the harness's own checks. The three
-``cycles_noise_*`` tests fail only their 3,000-cycle period budget and are
-listed as known failures. A dash means the test has no two CTUs of one
-picture in a row.
+The table below is a run of ``make test-top`` on the current build, on eight
+cores with six tests at a time. Every test that compares streams is
+bit-exact with all three invariants and the harness's own checks, and the two
+``latency*`` tests give identical streams. The seven ``cycles_*`` tests fail
+only their 3,000-cycle budgets and are listed as known failures. A dash means
+the test has no two CTUs of one picture in a row.
 
-=======================================  ======  =====  ======  ======  ===========
-Test                                     Result  Wall   Cycles  Period  Nominal
-                                                 (s)    /CTU            max/mean
-=======================================  ======  =====  ======  ======  ===========
-``one_ctu_p010_bd10_qp32``               PASS       4  19,128       -  3,987/3,987
-``one_ctu_planar8_bd8_qp22``             PASS       5  20,219       -  3,987/3,987
-``flat_p010_bd8_qp27``                   PASS       4  19,142       -  3,987/3,987
-``two_wide_planar8_bd8_qp27``            PASS       4  13,264   7,827  3,987/3,987
-``one_wide_p010_bd8_qp37``               PASS       7  13,518   8,259  3,987/3,987
-``mid_ctu_planar8_bd10_qp22``            PASS      12   8,308   6,562  3,987/3,346
-``mid_ctu_p010_bd10_qp51``               PASS      14   8,312   6,591  3,987/3,346
-``noise_p010_bd10_qp22``                 PASS      41   8,001   7,570  3,987/3,675
-``noise_planar8_bd8_qp0``                PASS       5  19,402       -  3,987/3,987
-``cellauto_planar8_bd8_stride4k``        PASS       7  11,345   8,147  3,987/3,987
-``gradients_720p_p010_bd10_qp27``        PASS     304   7,908   7,856  3,987/3,860
-``back_to_back``                         PASS      23   8,462   6,865  3,987/3,666
-``one_ctu_pictures``                     PASS      14   9,549       -  3,987/3,987
-``ring_reuse``                           PASS      20   8,547   6,580  3,987/3,592
-``apb_errors``                           PASS      14   9,352       -  3,987/3,987
-``latency20_seed1``                      PASS      15   8,018   6,876  3,987/3,559
-``latency200_seed2``                     PASS      15   8,072   6,863  3,987/3,559
-``reset_mid_traffic``                    PASS      15   8,825   6,573  3,987/3,417
-``ring_full_one_ctu``                    PASS      58  16,350       -  3,987/3,987
-``cycles_noise_depth34``                 FAIL      15  11,051   9,906  4,633/4,633
-``cycles_noise_depth23``                 FAIL      14  10,445   9,464  3,764/3,764
-``cycles_noise_depth12``                 FAIL      10   7,224   6,289  3,202/3,202
-``second_candidate_64x64``               PASS      21   6,293   5,805  3,010/3,010
-``flat_ties_mid``                        PASS      28   6,651   5,781  4,160/2,551
-``noise_clip_planar8_bd10_qp22``         PASS      13   8,811   7,251  4,633/3,544
-``edge_200x120_mandel_p010_bd10_qp32``   PASS      12   8,276   6,521  3,987/3,158
-``edge_200x120_noise_planar8_bd8_qp22``  PASS      13   8,230   6,802  3,964/2,990
-``edge_200x120_mid_p010_bd8_qp37``       PASS      13   8,859   7,869  3,284/2,421
-``tu_split_on``                          PASS       9   6,467   5,345  3,202/2,431
-``tu_split_off``                         PASS       7   5,296   4,128  2,880/2,005
-``guard_not_reached``                    PASS      13  19,452  17,743  6,080/6,080
-``guard_split_only``                     PASS      10  14,146  12,413  4,814/4,814
-``guard_both``                           PASS       4   5,672   3,950  2,114/2,114
-``search_settings_back_to_back``         PASS      30   7,087   5,860  4,633/2,816
-=======================================  ======  =====  ======  ======  ===========
+=======================================  ======  =====  ======  ======  =============
+Test                                     Result   Wall  Cycles  Period  Nominal
+                                                   (s)    /CTU          max/mean
+=======================================  ======  =====  ======  ======  =============
+``one_ctu_p010_bd10_qp32``               PASS        4  17,348       -  3,987/3,987
+``one_ctu_planar8_bd8_qp22``             PASS        4  18,419       -  3,987/3,987
+``flat_p010_bd8_qp27``                   PASS        4  16,799       -  3,987/3,987
+``two_wide_planar8_bd8_qp27``            PASS        6  11,756   6,805  3,987/3,987
+``one_wide_p010_bd8_qp37``               PASS        6  12,208   7,426  3,987/3,987
+``mid_ctu_planar8_bd10_qp22``            PASS       14   7,016   5,375  3,987/3,346
+``mid_ctu_p010_bd10_qp51``               PASS       14   7,094   5,500  3,987/3,346
+``noise_p010_bd10_qp22``                 PASS       46   6,817   6,415  3,987/3,675
+``noise_planar8_bd8_qp0``                PASS        5  17,625       -  3,987/3,987
+``cellauto_planar8_bd8_stride4k``        PASS        9   9,756   6,704  3,987/3,987
+``gradients_720p_p010_bd10_qp27``        PASS      361   6,614   6,564  3,987/3,860
+``back_to_back``                         PASS       27   7,281   5,732  3,987/3,666
+``one_ctu_pictures``                     PASS       16   8,277       -  3,987/3,987
+``ring_reuse``                           PASS       23   7,364   5,422  3,987/3,592
+``apb_errors``                           PASS       16   8,059       -  3,987/3,987
+``latency20_seed1``                      PASS       18   6,839   5,750  3,987/3,559
+``latency200_seed2``                     PASS       18   6,893   5,730  3,987/3,559
+``reset_mid_traffic``                    PASS       16   7,603   5,415  3,987/3,417
+``ring_full_one_ctu``                    PASS       77  16,263       -  3,987/3,987
+``cycles_noise_depth34``                 KNOWN      14   7,891   6,860  4,633/4,633
+``cycles_noise_depth23``                 KNOWN      14   8,259   7,278  3,764/3,764
+``cycles_noise_depth12``                 KNOWN      12   6,774   5,834  3,202/3,202
+``second_candidate_64x64``               PASS       24   6,042   5,545  3,010/3,010
+``flat_ties_mid``                        PASS       31   5,456   4,776  4,160/2,551
+``noise_clip_planar8_bd10_qp22``         PASS       13   6,434   5,059  4,633/3,544
+``edge_200x120_mandel_p010_bd10_qp32``   PASS       13   7,035   5,354  3,987/3,158
+``edge_200x120_noise_planar8_bd8_qp22``  PASS       12   6,890   5,481  3,964/2,990
+``edge_200x120_mid_p010_bd8_qp37``       PASS       10   5,981   5,127  3,284/2,421
+``tu_split_on``                          PASS       12   6,142   5,011  3,202/2,431
+``tu_split_off``                         PASS        9   5,061   3,913  2,880/2,005
+``guard_not_reached``                    PASS       14  16,028  14,322  6,080/6,080
+``guard_split_only``                     PASS       10  12,318  10,588  4,814/4,814
+``guard_both``                           PASS        4   4,585   2,868  2,114/2,114
+``search_settings_back_to_back``         PASS       32   5,558   4,425  4,633/2,816
+``cycles_target_noise_reset``            KNOWN      14   8,210   6,761  3,987/3,987
+``cycles_target_noise_depth34``          KNOWN      13   7,891   6,860  4,633/4,633
+``cycles_target_noise_depth23``          KNOWN      16   8,259   7,278  3,764/3,764
+``cycles_target_noise_depth12``          KNOWN      11   6,774   5,834  3,202/3,202
+``random_mixed_seed101``                 PASS       10   7,498   5,785  4,736/3,623
+``random_mixed_seed102``                 PASS       10   6,244   4,079  5,952/2,969
+``random_mixed_seed103``                 PASS       12   6,741   4,303  6,080/3,589
+``random_spec33_seed201``                PASS       10   6,375   4,876  3,392/2,502
+``random_spec33_seed202``                PASS       12   6,135   3,508  3,392/2,412
+``random_spec44_seed301``                PASS       11   5,926   3,294  4,160/2,941
+``random_spec44_seed302``                PASS       10   7,034   5,409  4,160/3,575
+``random_flat_seed401``                  PASS        8   5,020   3,088  4,160/2,706
+``random_flat_seed402``                  PASS        7   4,433   2,571  4,160/1,993
+``tu_split_depth33_rdo2``                PASS        3  13,417       -  3,392/3,392
+``random_init_seed3``                    PASS        4  17,348       -  3,987/3,987
+``random_init_seed11``                   PASS        3  13,470       -  3,284/3,284
+=======================================  ======  =====  ======  ======  =============
 
-In every test the measured period is about two times the nominal count of
+In the cycle tests the measured period is 1.5 to 2 times the nominal count of
 the same CTUs, so the nominal count does not bound the real cycles yet.
-
-``make perf`` was run on the earlier build, with the checkers, but not to the
-end. ``edge_1080p_mandel_p010_bd10_qp27`` ran whole in 674 seconds and was
-bit-exact, with a period of 9,895 cycles, so it failed only its budget. The
-2160p picture was stopped after 408 of its 2,040 CTUs and 551 seconds, still
-bit-exact, at 9,445 cycles per CTU, about three times target 1.
 
 Planned tests
 -------------

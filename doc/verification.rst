@@ -245,11 +245,48 @@ ten worst paths. The target fails when the flow fails, a report is missing or
 no path was timed. Latches and combinational loops only warn in this flow, so
 ``make elab`` stays the check for those.
 
-The full design has not been synthesized yet. Two runs of the earlier 16x16
-build, flat with speed mapping and flat with area mapping, reached the mapper
-with about 1.3 million gates after about 30 minutes and were stopped when the
-mapper ran out of the machine's memory (at 7.8 GB and 15.8 GB). The
-configuration therefore keeps the hierarchy and turns resource sharing off,
-and that setting has not been run to the end. tpz_pre alone, synthesized
-through the same target in a wrapper with flat ports, gave 70,192 cells,
-6,717 flops and a worst slack of +677 ps.
+The full design has not been synthesized yet. The hierarchical run of the
+current design (edge maps in RAM) read the sources and finished both coarse
+passes, then stopped in the fine technology mapping at the 14 GB memory cap
+after about 20 minutes, before ABC, so there is no cell count or slack for the
+whole design. tpz_rdo alone stops in the same pass at about 10 GB. The
+constant multiplies of the row and column passes (384 products of 28 bits in
+each forward pass) are the likely cause, and shift-and-add constants should
+shrink them.
+
+``make synth-unit SYN_UNIT=<module>`` synthesizes one unit behind a generated
+wrapper with flat ports, and ``SYN_STUBS`` replaces named submodules with flops
+at their ports. Ports carry a 520 ps delay, so paths from a port are
+pessimistic. The units that finished, at 2,600 ps at the slow corner:
+
+========================  =========  ======  ======  ================
+Unit                      Cells      Flops   Macros  Worst slack (ps)
+========================  =========  ======  ======  ================
+tpz_ctl                   41,923     7,907   0       +953
+tpz_fetch                 52,714     5,847   65      +952
+tpz_out                   10,598     1,582   0       +1,494
+tpz_pre                   74,216     6,717   0       +449
+tpz_tree, edge stubbed    143,672    16,853  92      +748
+tpz_rmd                   614,679    25,986  16      -194
+tpz_rdo_cache             12,893     726     48      +1,474
+tpz_rdo_pred              185,808    4,140   0       +602
+tpz_rdo_fwd               173,166    4,361   0       +483
+tpz_rdo_quant             37,241     1,211   0       +709
+tpz_rdo_rate              11,741     650     0       +1,333
+tpz_rdo_recon             21,512     1,674   0       +510
+tpz_rdo_dequant           33,445     275     0       +649
+tpz_rdo_loop              340,789    -       -       +382
+========================  =========  ======  ======  ================
+
+These runs were made on the designs as they stood during the rework, and only
+the tpz_rdo_pred row is of the final RTL. Two paths failed and have been cut.
+The DC sum of tpz_rdo_pred was one serial chain of 64 adds (-3,377 ps) and is
+now eight partial sums and their total in the next cycle. The path of tpz_rmd
+(-194 ps) ran from PU availability through the left-row count into the
+gather's step, and the count is now registered, which gave +490 ps for the
+gather alone. A path from the issue logic into the predictor of tpz_rmd came
+out within 40 ps of the clock in two runs and has not been run on the final
+RTL. tpz_rdo_pred also showed a long buffer chain on the fanout of the size
+decode, which placement should resolve. The whole-lane runs of tpz_rdo
+(inverse passes, transposers, scratch and lane control) did not finish, so
+those parts are not timed.

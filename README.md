@@ -57,13 +57,18 @@ except where a line below says otherwise.
 - two RDO lanes at 16 samples per cycle with prediction in all 35 modes,
   forward and inverse 4x4 DST and 4- to 32-point DCT, quantization over the
   whole QP range of both bit depths, reconstruction, SSE, rate estimates,
-  two scratch buffers per lane with commits into the final store, and a
-  one-beat path for 4x4 blocks
+  two scratch buffers per lane with commits into the final store, one
+  original cache shared by both lanes whose fill of the next CTU overlaps
+  the current CTU's jobs, and a 4x4 loop path per lane with an eight-slot
+  loop store, references spliced from either lane's earlier reconstructions
+  and substituted in the lane, and commits from loop slots
 - the full encoder search: CUs from 64x64 to 8x8 with NxN at 8x8, implicit
   splits at the picture edge, up to three luma candidates per PU, the
   transform split of the first-ranked candidate, five chroma candidates,
   split against unsplit for every CU, a fixed order for every tie, and the
-  nominal count with its two guard levels
+  nominal count with its two guard levels; NxN PUs run as loop jobs, the
+  next CTU is taken while the current one runs, and edge maps sit in 64 RAM
+  banks
 - MPM coding and both output streams under back-pressure, with a statistics
   beat per CTU carrying the nominal count and the guard flags
 
@@ -105,19 +110,19 @@ build.
 | Figure | Value | Target |
 |---|---|---|
 | Model self-tests | 334 passed, 0 failed | `make test-model` |
-| Top-level tests, bit-exact with all three invariants, 200-cycle latency and 10% stalls by default | 32 passed, 0 failed, 3 known failures (the cycle budgets below) | `make test-top` |
-| tpz_rdo unit tests | 15 passed, 0 failed, 6 known failures (the lane latencies below) | `make test-rdo` |
+| Top-level tests, bit-exact with all three invariants, 200-cycle latency and 10% stalls by default | 44 passed, 0 failed, 7 known failures (the cycle budgets below) | `make test-top` |
+| tpz_rdo unit tests | 24 passed, 0 failed, 7 known failures (the lane latencies below) | `make test-rdo` |
 | tpz_rmd unit tests | 14 passed, 0 failed | `make test-rmd` |
 | tpz_fetch unit tests | 17 passed, 0 failed | `make test-fetch` |
-| RAM wrapper tests, behavioural against macro tiling | 16 passed, 0 failed | `make test-ram` |
-| CTU period, 10-bit noise at QP 22, depths {3,4} / {2,3} / {1,2} (target 3,000) | 9,906 / 9,464 / 6,289 cycles | `make test-top` (cycles_noise_depth34, 23, 12) |
-| Nominal count of the same CTUs | 4,633 / 3,764 / 3,202 | `make test-top` (same tests) |
-| Cycles per CTU, 352x288 P010 10-bit noise, reset settings, push to last beat | 8,001 | `make test-top` (noise_p010_bd10_qp22) |
-| Cycles per CTU, 1280x720 P010 10-bit gradients, reset settings | 7,908 | `make test-top` (gradients_720p_p010_bd10_qp27) |
-| RDO lane latency from job accept, 4x4 / 8x8 / 16x16 / 32x32 (limits 28, 64, 210 from the first prediction beat, 4 cycles after accept) | 13 / 32 / 68 / 216 cycles | `make test-rdo` (latency_*) |
+| RAM wrapper tests, behavioural against macro tiling | 18 passed, 0 failed | `make test-ram` |
+| CTU period, 10-bit noise at QP 22, 200-cycle latency and 10% stalls, depths {3,4} / {2,3} / {1,2} / reset range (target 3,000) | mean 6,860 / 7,278 / 5,834 / 6,761, worst 7,087 / 7,598 / 6,085 / 7,011 cycles | `make test-top` (cycles_target_noise_depth34, 23, 12, reset) |
+| Nominal count of the same CTUs | 4,633 / 3,764 / 3,202 / 3,987 | `make test-top` (same tests) |
+| RDO lane latency from the first prediction beat (accept + 4), 4x4 block path / 8x8 / 16x16 / 32x32 (limits 28, 64, 210) | 9 / 28 / 64 / 212 cycles, with no background block ahead | `make test-rdo` (latency_*) |
+| 4x4 loop turn, first prediction beat of one loop job to that of a job spliced from it (architecture: 9) | 9 cycles, 10 for the second job of a lane's pair | `make test-rdo` (loop_chain) |
 | RDO lane issue interval, 4x4 / 8x8 / 16x16 / 32x32 | 1 / 4 / 16 / 64 cycles | `make test-rdo` |
-| tpz_rmd cycles per CTU with every list at 10, depths {0,1} / {2,3} / {3,4} / 0 to 4 | 2,634 / 2,863 / 3,834 / 7,983 at most | `make test-rmd` (depth_*) |
+| tpz_rmd cycles per CTU with every list at 10, depths {0,1} / {1,2} / {2,3} / {3,4} / 0 to 4 | 2,628 / 2,618 / 2,623 / 2,890 / 6,763 at most | `make test-rmd` (depth_*) |
 | Fetch period per CTU at 200-cycle latency, P010 / 8-bit planar | 1,286 / 1,603 (budget 1,296 / 1,664) | `make test-fetch` (budget_p010, budget_planar8) |
+| Worst slack at 2,600 ps, units alone, slow corner, before placement | see `doc/verification.rst`; the whole design did not finish synthesis | `make synth-unit`, `make synth` |
 | Formal proofs, unbounded | 5 of 5 proved | `make formal` |
 | Line / branch coverage of the RTL over the top-level tests | 97.5% / 98.8% | `make coverage` |
 | Test plan cover points hit | 36 of 36, none excluded | `make coverage` |
@@ -128,33 +133,44 @@ build.
 
 Targets not met:
 
-- Target 1 is missed by about three times. The encoder runs each step of a
-  hypothesis to its results before the next, the lanes return results in
-  issue order with no priority for chain jobs, and the lanes take no jobs
-  during each CTU's 193-cycle cache fill, so the CTU period is 6,289 to
-  9,906 cycles on noise (`make test-top`, cycles_noise_*). The 3840x2160
-  target picture (`make perf`) has not been run to the end.
-- The nominal count reads about two times below the real cycles, so the guard
+- Target 1 is missed by more than two times. On 10-bit noise at QP 22 the
+  CTU period is 5,834 to 7,278 cycles (`make test-top`,
+  cycles_target_noise_*), even though every CTU there reaches both guard
+  levels. The lanes now close the 4x4 loop in 9 cycles, but tpz_tree issues
+  the next NxN PU only after the current PU's decision, so the loop is not
+  used speculatively, and a dependent job reaches a lane 5 cycles after the
+  result it waits for, against the 2 cycles of the architecture. The
+  3840x2160 target picture (`make perf`) ran whole on the build before this
+  rework of the schedule at 8,050 cycles per CTU, bit-exact.
+- The nominal count reads 1.5 to 2 times below the real cycles, so the guard
   does not bound the CTU time. tpz_tree's checker compares the two, but that
   assertion is switched off, with the reason in its bind file.
-- The chain latency of the lanes, measured from job accept, is 32, 68 and 216
-  cycles for 8x8, 16x16 and 32x32 blocks. From the first prediction beat that
-  is 28, 64 and 212, so 32x32 is 2 cycles over the architecture's 210 and the
-  six latency tests of `make test-rdo`, which count from accept, fail.
-- tpz_rmd takes 3,834 cycles per CTU with depths {3,4} and 7,983 with the
-  whole range at the largest caps (`make test-rmd`), against about 2,560 plus
-  setup in the architecture's budget. The chain of dependent 4x4 PUs adds
-  about 1,300 cycles.
-- `make synth` exists but the full design has not been synthesized: two flat
-  runs of the earlier build ran out of the machine's memory in the mapper
-  (7.8 GB and 15.8 GB), and the hierarchical setting has not been run. Timing
-  at 2,600 ps is therefore not known, and the worst paths have not been read.
-- With the reset settings (the whole depth range) the nominal count passes
-  both guard levels in nearly every CTU, so most CUs below 64x64 take the
-  fallback. Narrower depth ranges, as tpz_pre will give, stay inside them.
+- The chain latency of a 32x32 block is 212 cycles from its first prediction
+  beat, 2 over the architecture's 210. Chain jobs are not read out ahead of
+  background blocks: a lane holds a chain job at accept until a larger block
+  ahead of it has passed, so an 8x8 chain job offered behind a 32x32 block
+  returns 192 to 215 cycles later. The seven latency tests of `make test-rdo` that put a
+  chain job behind a larger block, or measure 32x32, fail.
+- tpz_rmd takes 6,763 cycles per CTU over the whole depth range at the
+  largest caps (`make test-rmd`), which the reset settings use until tpz_pre's
+  ranges are wired in. Every two-depth range is under 2,900.
+- The whole design has not been synthesized: the hierarchical run stops at
+  the 14 GB memory cap in the fine technology mapping, before ABC, after
+  about 20 minutes, and tpz_rdo alone stops in the same pass. Timing is known
+  per unit only (`make synth-unit`, figures in `doc/verification.rst`), and
+  most of the tpz_rdo lane (inverse passes, transposers, scratch, lane
+  control) and the final tpz_rmd are not timed.
 
 Features not built yet:
 
+- Chain priority on the lanes' block path (double-buffered transposers with
+  chain jobs read out first), and out-of-order results other than between a
+  lane's loop path and block path.
+- In tpz_tree: speculative NxN PUs from both candidates' reconstructions,
+  the 4x4 transform split of the 2Nx2N candidate as a second loop context,
+  the next 8x8 CU issued from the first-ranked candidate's reconstruction,
+  all five chroma candidates at once, the unsplit hypothesis beside the
+  children's subtree, and the next dependent job within 2 cycles.
 - tpz_pre's depth ranges, TU depth limits and seeds are not used, and the
   fast decisions (early RDO skip, RQT early termination) are not built, so
   the search covers the picture's whole depth range. The early skip is
@@ -168,19 +184,16 @@ Features not built yet:
 
 Known weaknesses:
 
-- tpz_tree keeps its edge maps in 153,600 bits of flops instead of RAM
-  wrappers. Yosys runs out of memory lowering them, so `make elab` reads
-  tpz_tree_edge as a black box and that module is checked by lint alone.
-  Banking the maps into 32 RAMs would fix both.
-- tpz_tree runs the chroma candidates in two groups, because two scratch
-  buffers per lane leave room for four beside the best, while the nominal
-  count assumes five in flight. The 4x4 loop is not closed inside tpz_rdo with
-  two contexts and speculative prediction, and the next CU does not start
-  from the first-ranked candidate's reconstruction.
-- tpz_rdo holds its original cache twice, once per lane, and does not read
-  chain jobs out ahead of background blocks, so results never return out of
-  issue order.
-- `tpz_tree_eval.sv` has about 850 lines of logic, past the 600-line split.
+- The loop turn slips by a cycle or more when both lanes predict 8x8 to
+  32x32 blocks at once, because each lane has one cache read a cycle and a
+  loop job borrows the other lane's. A lane takes at most 16 loop jobs in
+  flight.
+- tpz_tree_edge relies on a rule its users keep but no assertion checks: a
+  copy never comes in the same cycle as a reference request of the same
+  component, because they share the banks' read ports.
+- The original cache keeps two whole CTUs in 12 RAMs (184,320 bits), more
+  than the architecture's two 32x32 quadrants plus chroma, because a CTU
+  start fills a whole half.
 - The synthesis view of every tiled RAM holds its last read word in flops.
 - tpz_out holds one CTU of the final store at a time, so a long stall on one
   stream holds up the other after about one CTU.
@@ -194,6 +207,9 @@ Known weaknesses:
   the coverage run, so a 2-core machine will take well over an hour.
 - Toggle coverage is not measured, and the mutants of tpz_pre are drawn but
   not run, because it has no testbench of its own and its result is unused.
+- tpz_tree_edge has no unit testbench. Its copies move only the bottom row
+  and right column of a region, which rests on an argument about what later
+  jobs read and on the bit-exact top-level tests.
 - The model's encoder and decode path share their prediction, transform and
   quantization code, so the decode-path check shows that the syntax is
   complete, while those functions rest on the model's hand-worked self-tests

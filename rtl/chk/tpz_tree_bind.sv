@@ -1,8 +1,8 @@
 // Checker of tpz_tree
-// The nominal check is off. Without the 4x4 loop jobs every dependent job
-// still waits for the decision before it, and it pays the lane's first-beat
-// delay and our issue path on top of the chain cost, so real cycles exceed the
-// nominal count.
+// The nominal check is off. NxN loop jobs are not issued ahead of the decision
+// before them yet, and every dependent job pays the lane's first-beat delay and
+// our issue path on top of the chain cost, so real cycles exceed the nominal
+// count.
 bind tpz_tree tpz_tree_chk #(
     .NominalCheck(1'b0)
 ) u_tree_chk (
@@ -45,5 +45,7 @@ bind tpz_tree tpz_tree_chk #(
     .map_edge_valid  (edge_valid),
     .map_edge_comp   (edge_comp),
     .map_copy_valid  (copy_valid),
-    .map_copy_comp   (copy_comp)
+    .map_copy_comp   (copy_comp),
+    .map_ref_valid   (ref_valid),
+    .map_ref_comp    (ref_req.comp)
 );

@@ -55,7 +55,9 @@ module tpz_tree_chk
     input logic         map_edge_valid,
     input comp_e        map_edge_comp,
     input logic         map_copy_valid,
-    input comp_e        map_copy_comp
+    input comp_e        map_copy_comp,
+    input logic         map_ref_valid,
+    input comp_e        map_ref_comp
 );
 
   // Handshakes
@@ -102,13 +104,16 @@ module tpz_tree_chk
   end
 
   // Request queue: gathered samples are read once, so the queue must have room.
-  // An edge write may meet a map copy only in another component.
+  // An edge write or a reference request may meet a map copy only in another
+  // component, because they share the banks' ports.
   a_staged_room :
   assert property (!(gather_valid && staged_count == 2'd2 && !stage_move));
   a_staged_count :
   assert property (staged_count != 2'd3);
   a_map_write_alone :
   assert property (!(map_edge_valid && map_copy_valid && map_edge_comp == map_copy_comp));
+  a_map_read_alone :
+  assert property (!(map_ref_valid && map_copy_valid && map_ref_comp == map_copy_comp));
 
   // Commits: done pulses match accepted commits, lane by lane
   logic [NumLanes-1:0][4:0] open_commits;

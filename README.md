@@ -188,9 +188,6 @@ Known weaknesses:
   32x32 blocks at once, because each lane has one cache read a cycle and a
   loop job borrows the other lane's. A lane takes at most 16 loop jobs in
   flight.
-- tpz_tree_edge relies on a rule its users keep but no assertion checks: a
-  copy never comes in the same cycle as a reference request of the same
-  component, because they share the banks' read ports.
 - The original cache keeps two whole CTUs in 12 RAMs (184,320 bits), more
   than the architecture's two 32x32 quadrants plus chroma, because a CTU
   start fills a whole half.

@@ -1,7 +1,8 @@
 // Luma of an NxN hypothesis, PU by PU in z-scan order. Both candidates of a
-// PU go out side by side on slots a and b, the PU takes the lower J, and a
-// winner on slot b has its edges copied into slot a, which is the chain map
-// the next PU reads. A PU's MPMs come from the modes chosen for the PUs before it.
+// PU go out side by side as loop jobs on slots a and b, and the PU takes the
+// lower J. The next PU splices its units inside the CU from the winners' loop
+// slots, and a winner on slot b has its edges copied into slot a, the map the
+// CU's finalize copies from. A PU's MPMs come from the modes chosen before it.
 module tpz_tree_nxn
   import tpz_pkg::*;
   import tpz_tree_pkg::*;

@@ -684,29 +684,41 @@ a word decides which bank tpz_out reads.
 Cycles
 ~~~~~~
 
-The CTU period on the 256x128 noise picture at QP 22 and 10 bits, with the
-default settings, is measured by ``cycles_noise_depth34``, ``23`` and ``12``.
-The real cycles are those that ``tpz_tree_chk`` counts from the first job of a
-CTU to its last result, and every CTU of these pictures reaches both guard
-levels.
+The table sets the architecture's budget for each depth range and transform
+split setting beside the CTU period we measure, each with its test. The noise
+tests code a 256x128 picture of 10-bit noise at QP 22 at a 200-cycle read
+latency and 10% stalls, and every CTU of them reaches both guard levels, so
+they measure the guard's fallback more than the full search. The real cycles
+of the encoder are those ``tpz_tree_chk`` counts from the first job of a CTU
+to its last result.
 
-===========  ============  =======  =====================
-Depth range  Period        Nominal  Real / nominal, max
-===========  ============  =======  =====================
-{3,4}        6,856         4,633    1.52
-{2,3}        7,278         3,764    1.97
-{1,2}        5,834         3,202    1.85
-===========  ============  =======  =====================
+======================  =======  ======  =======  ===================================
+Depth range, split      Budget   Period  Nominal  Test
+======================  =======  ======  =======  ===================================
+{0,1}, split on         1,280    5,545   3,010    ``second_candidate_64x64``
+{1,2}, split on         2,016    5,834   3,202    ``cycles_target_noise_depth12``
+{1,2}, split on         2,016    5,011   3,202    ``tu_split_on`` (fractal, QP 27)
+{1,2}, split off        2,016    3,913   2,880    ``tu_split_off`` (fractal, QP 27)
+{2,3}, split on         2,600    7,278   3,764    ``cycles_target_noise_depth23``
+{3,4}, split on         2,368    6,860   4,633    ``cycles_target_noise_depth34``
+reset range, split on   2,900    6,761   3,987    ``cycles_target_noise_reset``
+======================  =======  ======  =======  ===================================
+
+The budgets are the architecture's rows for the worst case of each range
+({2,3} held near 2,600 by the first guard level, {3,4} the 256 x 9 cycles of
+the 4x4 loop) and the design period for the reset range. The period is the
+mean over the picture, and ``make test-top`` prints the nominal count with it.
 
 The real cycles are above the nominal count, so its check (``NominalCheck``)
-stays off. Two things keep them there. Without the 4x4 loop jobs every
-dependent job still waits for the decision before it, so an NxN PU takes about
-22 cycles against the 9 of ``c(2)``. A dependent job also pays our issue path
-and ``LaneFirstBeat`` on top of the lane latency. A result taken in cycle
-``t`` has its edges in the maps for a request in ``t + 2``, and the gather,
-the queue and the lane register put the job on the lane in ``t + 5``, with its
-first beat 4 cycles later. A chain of 8x8 blocks therefore takes 37 cycles per
-block against the 30 of ``c(3)``.
+stays off, and two things keep them there. NxN PUs run as loop jobs and take
+their references inside the CU from the loop stores, but the next PU still
+goes out only after the decision before it, so a PU takes about 22 cycles
+against the 9 of ``c(2)``. A dependent job also pays our issue path and
+``LaneFirstBeat`` on top of the lane latency. A result taken in cycle ``t``
+has its edges in the maps for a request in ``t + 2``, and the gather, the
+queue and the lane register put the job on the lane in ``t + 5``, with its
+first beat 4 cycles later. A chain of 8x8 blocks therefore takes 37 cycles
+per block against the 30 of ``c(3)``.
 
 Rate tables and configuration
 -----------------------------

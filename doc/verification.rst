@@ -210,7 +210,8 @@ rows of tpz_pre join when that unit has a testbench of its own, because no
 test observes its result yet. When a rewrite removes a row's line,
 ``mutants.py refresh`` drops the row and draws a replacement line in the same
 unit, and a row whose line only moved follows it. The rewrite of the search
-removed eight rows and drew eight new ones. A known failure of a test list
+removed eight rows and drew eight new ones, and the rework of the encoder's
+schedule removed two more (rows 23 and 31, replaced by 39 and 40). A known failure of a test list
 does not count as a kill, because it fails with or without the fault.
 
 Five survivors pass without a kill. Mutants 2, 30 and 36 each write an

@@ -140,8 +140,9 @@ Targets not met:
   the next NxN PU only after the current PU's decision, so the loop is not
   used speculatively, and a dependent job reaches a lane 5 cycles after the
   result it waits for, against the 2 cycles of the architecture. The
-  3840x2160 target picture (`make perf`) ran whole on the build before this
-  rework of the schedule at 8,050 cycles per CTU, bit-exact.
+  1920x1080 picture of `make perf` runs at 6,920 cycles per CTU on this
+  build, and the 3840x2160 target picture ran whole on the build before this
+  rework of the schedule at 8,050 cycles per CTU, both bit-exact.
 - The nominal count reads 1.5 to 2 times below the real cycles, so the guard
   does not bound the CTU time. tpz_tree's checker compares the two, but that
   assertion is switched off, with the reason in its bind file.

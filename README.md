@@ -126,8 +126,8 @@ build.
 | Formal proofs, unbounded | 5 of 5 proved | `make formal` |
 | Line / branch coverage of the RTL over the top-level tests | 97.3% / 98.1% | `make coverage` |
 | Test plan cover points hit | 37 of 40, 3 excluded with reasons (see known weaknesses) | `make coverage` |
-| Mutants of tpz_ctl, tpz_fetch, tpz_rmd, tpz_rdo, tpz_tree and tpz_out (26 rows) | 21 killed, 3 proved equivalent by eqy, 2 waived | `make mutants` |
-| Whole CI run (`.ci/run`), 8 cores | 27 minutes, before the eqy proof of mutant 36 joined it (7 minutes more, measured alone) | |
+| Mutants of tpz_ctl, tpz_fetch, tpz_rmd, tpz_rdo, tpz_tree and tpz_out (26 rows) | 21 killed (rows 38 to 40 in a run of the moved and new rows), 2 proved equivalent by eqy (2, 30), 1 waived (17); the last local run had not finished rows 36 (eqy proof) and 37 (waiver) | `make mutants` |
+| Whole CI run (`.ci/run`), 8 cores | 31 minutes for lint, tests, elab and coverage beside a `make perf` run, then formal and mutants for more than 20 minutes | |
 
 ## Known issues
 
@@ -201,8 +201,9 @@ Known weaknesses:
   multiplexer.
 - The picture-done tag FIFO of tpz_out is checked in simulation only, not
   proved.
-- CI takes about 35 minutes on 8 cores, most of it in the mutant builds and
-  the coverage run, so a 2-core machine will take well over an hour.
+- CI takes about 50 minutes on 8 cores, over the half hour it should, most of
+  it in the top-level list (now 50 tests), its second run for coverage and
+  the mutant builds, so a 2-core machine will take well over an hour.
 - Toggle coverage is not measured, and the mutants of tpz_pre are drawn but
   not run, because it has no testbench of its own and its result is unused.
 - Three cover points are excluded in `dv/coverage/exclusions.txt`. No

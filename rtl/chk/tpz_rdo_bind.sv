@@ -23,11 +23,20 @@ bind tpz_rdo tpz_rdo_chk u_rdo_chk (
     .fs_en({fs_wr1.en, fs_wr0.en}),
     .fs_half({fs_wr1.half, fs_wr0.half}),
     .block_take({u_lane1.accept, u_lane0.accept}),
+    .block_ctx({u_lane1.alloc_ctx, u_lane0.alloc_ctx}),
     .first_beat({
       u_lane1.pred_beat.valid && u_lane1.pred_beat.first,
       u_lane0.pred_beat.valid && u_lane0.pred_beat.first
     }),
+    .first_ctx({u_lane1.pred_beat.ctx, u_lane0.pred_beat.ctx}),
     .block_done({u_lane1.recon_done, u_lane0.recon_done}),
+    .done_ctx({u_lane1.recon_ctx, u_lane0.recon_ctx}),
+    .turn_chain({u_lane1.turn_chain, u_lane0.turn_chain}),
+    .turn_bg({u_lane1.turn_go, u_lane0.turn_go}),
+    .turn_mark({u_lane1.u_sched.turn_mask[0], u_lane0.u_sched.turn_mask[0]}),
+    .unturn_chain({u_lane1.unturn_chain, u_lane0.unturn_chain}),
+    .unturn_bg({u_lane1.unturn_go, u_lane0.unturn_go}),
+    .unturn_mark({u_lane1.u_sched.unturn_mask[0], u_lane0.u_sched.unturn_mask[0]}),
     .loop_first_beat({u_lane1.u_loop.pred_beat.valid, u_lane0.u_loop.pred_beat.valid}),
     .loop_done({u_lane1.u_loop.recon_done, u_lane0.u_loop.recon_done}),
     .read_clash({

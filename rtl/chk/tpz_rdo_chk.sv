@@ -26,8 +26,17 @@ module tpz_rdo_chk
     input logic      [NumLanes-1:0] fs_en,
     input logic      [NumLanes-1:0] fs_half,
     input logic      [NumLanes-1:0] block_take,
+    input ctx_t      [NumLanes-1:0] block_ctx,
     input logic      [NumLanes-1:0] first_beat,
+    input ctx_t      [NumLanes-1:0] first_ctx,
     input logic      [NumLanes-1:0] block_done,
+    input ctx_t      [NumLanes-1:0] done_ctx,
+    input logic      [NumLanes-1:0] turn_chain,
+    input logic      [NumLanes-1:0] turn_bg,
+    input logic      [NumLanes-1:0] turn_mark,
+    input logic      [NumLanes-1:0] unturn_chain,
+    input logic      [NumLanes-1:0] unturn_bg,
+    input logic      [NumLanes-1:0] unturn_mark,
     input logic      [NumLanes-1:0] loop_first_beat,
     input logic      [NumLanes-1:0] loop_done,
     input logic      [NumLanes-1:0] read_clash,
@@ -36,7 +45,6 @@ module tpz_rdo_chk
 );
 
   localparam int unsigned CountW = $clog2(CtxDepth + 1);
-  localparam int unsigned PtrW = $clog2(CtxDepth);
   localparam int unsigned NumIds = 1 << JobIdW;
   localparam int unsigned CommitDepth = 4;
   localparam int unsigned LoopPtrW = $clog2(LoopCtxDepth);
@@ -79,11 +87,10 @@ module tpz_rdo_chk
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane
     logic [NumIds-1:0] outstanding;
     logic [CountW-1:0] in_flight;
-    logic [2:0] size_fifo[CtxDepth];
+    logic [2:0] ctx_size[CtxDepth];
+    logic ctx_chain[CtxDepth];
     logic [31:0] first_at[CtxDepth];
-    logic [PtrW-1:0] accept_ptr;
-    logic [PtrW-1:0] first_ptr;
-    logic [PtrW-1:0] done_ptr;
+    logic [CountW-1:0] blocks_open;
     logic [31:0] loop_first_at[LoopCtxDepth];
     logic [LoopPtrW-1:0] loop_first_ptr;
     logic [LoopPtrW-1:0] loop_done_ptr;
@@ -92,24 +99,23 @@ module tpz_rdo_chk
     logic [$clog2(CommitDepth)-1:0] commit_tail;
     logic [$clog2(CommitDepth+1)-1:0] commits_open;
 
-    // Jobs in flight by ID, and in issue order through each path of the lane
+    // Jobs in flight by ID, and block-path jobs by context
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         outstanding <= '0;
-        in_flight <= '0;
-        accept_ptr <= '0;
-        first_ptr <= '0;
-        done_ptr <= '0;
+        in_flight   <= '0;
+        blocks_open <= '0;
       end else begin
         if (job_take[lane]) outstanding[job[lane].id] <= 1'b1;
         if (result_take[lane]) outstanding[result[lane].id] <= 1'b0;
-        in_flight <= in_flight + CountW'(job_take[lane]) - CountW'(result_take[lane]);
-        if (block_take[lane]) accept_ptr <= accept_ptr + PtrW'(1);
-        if (first_beat[lane]) first_ptr <= first_ptr + PtrW'(1);
-        if (block_done[lane]) done_ptr <= done_ptr + PtrW'(1);
+        in_flight   <= in_flight + CountW'(job_take[lane]) - CountW'(result_take[lane]);
+        blocks_open <= blocks_open + CountW'(block_take[lane]) - CountW'(block_done[lane]);
       end
-      if (block_take[lane]) size_fifo[accept_ptr] <= job[lane].log2_size;
-      if (first_beat[lane]) first_at[first_ptr] <= now;
+      if (block_take[lane]) begin
+        ctx_size[block_ctx[lane]]  <= job[lane].log2_size;
+        ctx_chain[block_ctx[lane]] <= job[lane].chain;
+      end
+      if (first_beat[lane]) first_at[first_ctx[lane]] <= now;
     end
 
     always_ff @(posedge clk) begin
@@ -175,11 +181,24 @@ module tpz_rdo_chk
         in_flight <= CountW'(CtxDepth));
 
     // First prediction beat to the end of the block within the lane latency of
-    // the size, on either path
+    // the size for a chain job, whatever background blocks are in flight
     a_latency: assert property (@(posedge clk) disable iff (!rst_n)
-        block_done[lane]
-        |-> now + 32'(ResultLatency) - first_at[done_ptr]
-            <= 32'(lane_latency(size_fifo[done_ptr])));
+        block_done[lane] && ctx_chain[done_ctx[lane]]
+        |-> now + 32'(ResultLatency) - first_at[done_ctx[lane]]
+            <= 32'(lane_latency(ctx_size[done_ctx[lane]])));
+    a_block_class: assert property (@(posedge clk) disable iff (!rst_n)
+        block_take[lane] |-> block_ctx[lane][CtxW-1] == job[lane].chain);
+
+    // Chain reads of both transposers fall on the cycles the schedule marked at
+    // the accept, and background reads never do
+    a_turn_marked: assert property (@(posedge clk) disable iff (!rst_n)
+        turn_chain[lane] |-> turn_mark[lane]);
+    a_turn_clear: assert property (@(posedge clk) disable iff (!rst_n)
+        turn_bg[lane] |-> !turn_mark[lane] && !turn_chain[lane]);
+    a_unturn_marked: assert property (@(posedge clk) disable iff (!rst_n)
+        unturn_chain[lane] |-> unturn_mark[lane]);
+    a_unturn_clear: assert property (@(posedge clk) disable iff (!rst_n)
+        unturn_bg[lane] |-> !unturn_mark[lane] && !unturn_chain[lane]);
     a_loop_latency: assert property (@(posedge clk) disable iff (!rst_n)
         loop_done[lane] |-> now - loop_first_at[loop_done_ptr] <= 32'(LaneLatency4x4));
 
@@ -213,11 +232,16 @@ module tpz_rdo_chk
   // Loop jobs beside a block in flight, and both lanes taking loop jobs
   c_loop_beside_block :
   cover property (@(posedge clk) disable iff (!rst_n)
-      job_take[0] && job[0].loop && g_lane[0].accept_ptr != g_lane[0].done_ptr);
+      job_take[0] && job[0].loop && g_lane[0].blocks_open != '0);
 
   c_loop_both_lanes :
   cover property (@(posedge clk) disable iff (!rst_n)
       job_take[0] && job[0].loop && job_take[1] && job[1].loop);
+
+  // A chain result while another block is still in the lane
+  c_chain_beside_block :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      block_done[0] && done_ctx[0][CtxW-1] && g_lane[0].blocks_open > (CountW)'(1));
 
   c_lane0_lends :
   cover property (@(posedge clk) disable iff (!rst_n) lend[0]);

@@ -87,8 +87,8 @@ package tpz_pkg;
 
   // 4x4 loop store: slots per lane, and the five reference units of a 4x4 block
   // in substitution order (below-left, left, above-left corner, above, above-right)
-  localparam int unsigned LoopSlots = 8;
-  localparam int unsigned LoopSlotW = 3;
+  localparam int unsigned LoopSlots = 16;
+  localparam int unsigned LoopSlotW = 4;
   localparam int unsigned LoopUnits = 5;
 
   // Rate tables: Q4 bit costs, lambdas in Q8

@@ -14,5 +14,7 @@ rtl/rdo/tpz_rdo_splice.sv
 rtl/rdo/tpz_rdo_pred4.sv
 rtl/rdo/tpz_rdo_loop.sv
 rtl/rdo/tpz_rdo_cache.sv
+rtl/rdo/tpz_rdo_sched.sv
+rtl/rdo/tpz_rdo_results.sv
 rtl/rdo/tpz_rdo_lane.sv
 rtl/rdo/tpz_rdo.sv

@@ -15,7 +15,7 @@ module tpz_rdo_inv
     input  beat_t                 beat_in,
     input  coef_t [BeatElems-1:0] data_in,
     output beat_t                 beat_out,
-    output logic                  next_valid,
+    output beat_t                 next_beat,
     output coef_t [BeatElems-1:0] data_out
 );
 
@@ -197,9 +197,15 @@ module tpz_rdo_inv
     if (!late && tag_q[InvLatency-1].log2_size == 3'd5) beat_out.valid = 1'b0;
   end
 
-  // A beat leaves next cycle, for reads that must line up with it
-  assign next_valid = (tag_q[TagStages-2].valid && tag_q[TagStages-2].log2_size == 3'd5)
-      || (tag_q[InvLatency-2].valid && tag_q[InvLatency-2].log2_size != 3'd5);
+  // The beat that leaves next cycle, for reads that must line up with it
+  always_comb begin
+    if (tag_q[TagStages-2].valid && tag_q[TagStages-2].log2_size == 3'd5) begin
+      next_beat = tag_q[TagStages-2];
+    end else begin
+      next_beat = tag_q[InvLatency-2];
+      if (tag_q[InvLatency-2].log2_size == 3'd5) next_beat.valid = 1'b0;
+    end
+  end
   assign data_out = (late && tag_q[TagStages-1].index[0]) ? upper_hold_q : out_q;
 
 endmodule

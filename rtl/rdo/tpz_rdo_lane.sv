@@ -1,10 +1,9 @@
 // One RDO lane: prediction, forward transform, quantization, reconstruction,
 // SSE and rate of a transform block at 16 samples a cycle, with its scratch
-// buffers and commit port. Every stage has a fixed latency for a block size, so
-// a job never stalls once accepted. We space accepts so that the beats of two
-// jobs never meet in any stage, which lets jobs of every size follow each other.
-// Loop jobs take their own 4x4 path beside it and share only the job port, the
-// cache read, the result port and the commit port.
+// buffers and commit port. A chain job passes the block path at fixed latency,
+// read out of each transposer ahead of background blocks, which fill the cycles
+// it leaves and return later, so results leave in the order they finish. Loop
+// jobs take their own 4x4 path and share only the ports and the cache read.
 module tpz_rdo_lane
   import tpz_pkg::*;
   import tpz_rdo_pkg::*;
@@ -33,69 +32,112 @@ module tpz_rdo_lane
   assign job_region = job.job.ctu;
   assign job_loop   = job.job.loop;
 
-  localparam int unsigned CountW = $clog2(CtxDepth + 1);
-  localparam int unsigned TailW = 8;
-  localparam int unsigned FifoDepth = 256;
-  localparam int unsigned FifoAddrW = 8;
+  localparam int unsigned ShortDelay = 7;
 
-  // Accept spacing. A job of n beats taken at s lets the next one start at
-  // s + n, and a job of n' beats only once s' + 2n' + E' >= s + 3n + E, where E
-  // is the extra latency of a 32x32 block or the (negative) gain of the 4x4 short
-  // path. Beats of the two then stay apart in every stage, including the second
-  // transposer where a small block would otherwise catch up with a large one.
-  // The spans carry an offset of LaneShortGain - 2 so that they stay unsigned.
-  logic [BeatIdxW-1:0] spacing;
-  logic [TailW-1:0] tail;
-  logic [TailW-1:0] job_span;
-  logic [TailW-1:0] job_tail;
-  logic [BeatIdxW:0] job_beats;
+  // Block path schedule
   ctx_t alloc_ctx;
-  logic [CountW-1:0] ctx_count;
+  logic recon_done;
+  ctx_t recon_ctx;
+  logic block_offered;
+  logic chain_go;
+  logic block_ok;
   logic accept;
   logic pop;
+  ctx_t pop_ctx;
   logic loop_take;
   logic loop_can_take;
   logic job_spliced;
   logic splice_ready;
-
-  always_comb begin
-    job_beats = block_beats(job.job.log2_size);
-    case (job.job.log2_size)
-      3'd2: job_span = '0;
-      3'd5: job_span = {job_beats, 1'b0} + TailW'(LaneWideExtra + LaneShortGain - 2);
-      default: job_span = {job_beats, 1'b0} + TailW'(LaneShortGain - 2);
-    endcase
-    job_tail = TailW'(job_beats) + job_span - TailW'(1);
-  end
-
-  assign job.ready = half_ready[job_region] && (job_loop ? loop_can_take
-      : spacing == '0 && tail <= job_span && ctx_count < CountW'(CtxDepth)
-        && (!job_spliced || splice_ready));
-  assign accept = job.valid && job.ready && !job_loop;
-  assign loop_take = job.valid && job.ready && job_loop;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      spacing <= '0;
-      tail <= '0;
-      alloc_ctx <= '0;
-      ctx_count <= '0;
-    end else begin
-      if (accept) spacing <= BeatIdxW'(job_beats - 7'd1);
-      else if (spacing != '0) spacing <= spacing - BeatIdxW'(1);
-      if (accept) tail <= job_tail;
-      else if (tail != '0) tail <= tail - TailW'(1);
-      if (accept) alloc_ctx <= alloc_ctx + ctx_t'(1);
-      ctx_count <= ctx_count + CountW'(accept) - CountW'(pop);
-    end
-  end
+  logic gen_room;
+  logic [2:0] gen_log2_size;
+  logic gen_start;
+  logic gen_short;
+  logic gen_start_ok;
+  logic gen_short_ok;
+  logic turn_want;
+  logic turn_first;
+  logic turn_odd;
+  logic [2:0] turn_log2_size;
+  logic [TurnAddrW:0] turn_space;
+  logic turn_block_room;
+  logic turn_chain;
+  logic turn_chain_done;
+  logic [2:0] turn_chain_log2_size;
+  logic turn_wide;
+  logic turn_go;
+  logic unturn_want;
+  logic unturn_odd;
+  logic [2:0] unturn_log2_size;
+  logic [TurnAddrW:0] unturn_space;
+  logic unturn_block_room;
+  logic unturn_chain;
+  logic unturn_chain_done;
+  logic [2:0] unturn_chain_log2_size;
+  logic unturn_wide;
+  logic unturn_go;
+  logic unturn_reserve;
+  logic keep_read;
+  logic keep_read_chain;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // Chain jobs are not yet moved ahead of background blocks, the lane keeps issue order
-  logic job_chain;
+  // Nothing after the second transposer needs room for a block
+  logic unturn_first;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign job_chain = job.job.chain;
+  tpz_rdo_sched u_sched (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .offer_valid           (block_offered),
+      .offer_chain           (job.job.chain),
+      .offer_log2_size       (job.job.log2_size),
+      .offer_buf             (job.job.scratch),
+      .offer_comp            (job.job.comp),
+      .take                  (accept),
+      .offer_ok              (block_ok),
+      .chain_go              (chain_go),
+      .take_ctx              (alloc_ctx),
+      .done                  (recon_done),
+      .done_ctx              (recon_ctx),
+      .pop                   (pop),
+      .pop_ctx               (pop_ctx),
+      .gen_room              (gen_room),
+      .gen_log2_size         (gen_log2_size),
+      .gen_start             (gen_start),
+      .gen_short             (gen_short),
+      .gen_start_ok          (gen_start_ok),
+      .gen_short_ok          (gen_short_ok),
+      .turn_want             (turn_want),
+      .turn_first            (turn_first),
+      .turn_odd              (turn_odd),
+      .turn_log2_size        (turn_log2_size),
+      .turn_space            (turn_space),
+      .turn_block_room       (turn_block_room),
+      .turn_chain            (turn_chain),
+      .turn_chain_done       (turn_chain_done),
+      .turn_chain_log2_size  (turn_chain_log2_size),
+      .turn_wide             (turn_wide),
+      .turn_go               (turn_go),
+      .unturn_want           (unturn_want),
+      .unturn_odd            (unturn_odd),
+      .unturn_log2_size      (unturn_log2_size),
+      .unturn_space          (unturn_space),
+      .unturn_block_room     (unturn_block_room),
+      .unturn_chain          (unturn_chain),
+      .unturn_chain_done     (unturn_chain_done),
+      .unturn_chain_log2_size(unturn_chain_log2_size),
+      .unturn_wide           (unturn_wide),
+      .unturn_go             (unturn_go),
+      .unturn_reserve        (unturn_reserve),
+      .keep_read             (keep_read),
+      .keep_read_chain       (keep_read_chain)
+  );
+
+  // A block job that only waits for the schedule
+  assign block_offered = job.valid && !job_loop && half_ready[job_region];
+  assign job.ready = half_ready[job_region] && (job_loop ? loop_can_take
+      : block_ok && (!job_spliced || splice_ready));
+  assign accept = job.valid && job.ready && !job_loop;
+  assign loop_take = job.valid && job.ready && job_loop;
 
   // Picture settings of the offered job
   logic job_bit_depth_10;
@@ -202,6 +244,7 @@ module tpz_rdo_lane
       .clk             (clk),
       .rst_n           (rst_n),
       .accept          (accept),
+      .chain_in        (job.job.chain),
       .refs_in         (pred_refs),
       .mode_in         (job.job.mode),
       .log2_size_in    (job.job.log2_size),
@@ -212,6 +255,13 @@ module tpz_rdo_lane
       .region_in       (job_region),
       .bit_depth_10_in (job_bit_depth_10),
       .strong_smooth_in(job_strong_smooth),
+      .chain_go        (chain_go),
+      .bg_start_ok     (gen_start_ok),
+      .bg_short_ok     (gen_short_ok),
+      .bg_room         (gen_room),
+      .bg_log2_size    (gen_log2_size),
+      .bg_start        (gen_start),
+      .short_issue     (gen_short),
       .cache_req       (block_cache_req),
       .cache_data      (cache_data),
       .beat_out        (pred_beat),
@@ -220,6 +270,8 @@ module tpz_rdo_lane
   );
 
   // Original cache reads in flight per region
+  localparam int unsigned CountW = $clog2(CtxDepth + 1);
+
   logic [1:0][CountW-1:0] region_jobs;
 
   always_ff @(posedge clk) begin
@@ -243,8 +295,6 @@ module tpz_rdo_lane
 
   // Residual, and prediction with original kept until reconstruction
   coef_t [BeatElems-1:0] residual;
-  logic  [FifoAddrW-1:0] fifo_write;
-  logic  [FifoAddrW-1:0] fifo_read;
 
   always_comb begin
     for (int e = 0; e < BeatElems; e++) begin
@@ -299,14 +349,28 @@ module tpz_rdo_lane
   );
 
   tpz_rdo_transpose #(
-      .WriteRows(1'b1)
+      .WriteRows (1'b1),
+      .EarlyChain(1'b1)
   ) u_fwd_turn (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .beat_in (row_beat),
-      .data_in (row_coef),
-      .beat_out(turn_beat),
-      .data_out(turn_coef)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .beat_in        (row_beat),
+      .data_in        (row_coef),
+      .bg_reserve     (gen_start && gen_log2_size != 3'd2),
+      .bg_reserve_log2(gen_log2_size),
+      .bg_go          (turn_go),
+      .bg_want        (turn_want),
+      .bg_first       (turn_first),
+      .bg_odd         (turn_odd),
+      .bg_log2_size   (turn_log2_size),
+      .bg_space       (turn_space),
+      .bg_block_room  (turn_block_room),
+      .chain_issue    (turn_chain),
+      .chain_done     (turn_chain_done),
+      .chain_log2_size(turn_chain_log2_size),
+      .wide_issue     (turn_wide),
+      .beat_out       (turn_beat),
+      .data_out       (turn_coef)
   );
 
   tpz_rdo_fwd #(
@@ -320,7 +384,7 @@ module tpz_rdo_lane
       .data_out(col_coef)
   );
 
-  // Quantization and rate. The spacing rule keeps the two paths from meeting.
+  // Quantization and rate. The schedule keeps 4x4 beats clear of column beats.
   beat_t coef_beat;
   coef_t [BeatElems-1:0] coef;
   beat_t level_beat;
@@ -369,22 +433,24 @@ module tpz_rdo_lane
   beat_t long_deq_beat;
   beat_t short_deq_beat;
   beat_t short_row_beat;
-  logic short_row_next;
   coef_t [BeatElems-1:0] short_row;
   beat_t long_row_beat;
-  logic long_row_next;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The prediction store reads by the class of the next beat alone
+  beat_t long_row_next;
+  /* verilator lint_on UNUSEDSIGNAL */
   coef_t [BeatElems-1:0] long_row;
   coef_t [BeatElems-1:0] deq_coef;
   beat_t inv_col_beat;
   /* verilator lint_off UNUSEDSIGNAL */
-  // Only the row pass lines the prediction queue up with its output
-  logic inv_col_next;
+  // Only the row pass lines the prediction store up with its output
+  beat_t inv_col_next;
+  logic short_row_next;
   /* verilator lint_on UNUSEDSIGNAL */
   coef_t [BeatElems-1:0] inv_col;
   beat_t inv_turn_beat;
   coef_t [BeatElems-1:0] inv_turn;
   beat_t inv_row_beat;
-  logic inv_row_next;
   coef_t [BeatElems-1:0] inv_row;
 
   always_comb begin
@@ -407,36 +473,50 @@ module tpz_rdo_lane
   tpz_rdo_inv #(
       .ColumnPass(1'b1)
   ) u_inv_col (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .beat_in   (long_deq_beat),
-      .data_in   (deq_coef),
-      .beat_out  (inv_col_beat),
-      .next_valid(inv_col_next),
-      .data_out  (inv_col)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .beat_in  (long_deq_beat),
+      .data_in  (deq_coef),
+      .beat_out (inv_col_beat),
+      .next_beat(inv_col_next),
+      .data_out (inv_col)
   );
 
   tpz_rdo_transpose #(
-      .WriteRows(1'b0)
+      .WriteRows (1'b0),
+      .EarlyChain(1'b0)
   ) u_inv_turn (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .beat_in (inv_col_beat),
-      .data_in (inv_col),
-      .beat_out(inv_turn_beat),
-      .data_out(inv_turn)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .beat_in        (inv_col_beat),
+      .data_in        (inv_col),
+      .bg_reserve     (unturn_reserve),
+      .bg_reserve_log2(turn_log2_size),
+      .bg_go          (unturn_go),
+      .bg_want        (unturn_want),
+      .bg_first       (unturn_first),
+      .bg_odd         (unturn_odd),
+      .bg_log2_size   (unturn_log2_size),
+      .bg_space       (unturn_space),
+      .bg_block_room  (unturn_block_room),
+      .chain_issue    (unturn_chain),
+      .chain_done     (unturn_chain_done),
+      .chain_log2_size(unturn_chain_log2_size),
+      .wide_issue     (unturn_wide),
+      .beat_out       (inv_turn_beat),
+      .data_out       (inv_turn)
   );
 
   tpz_rdo_inv #(
       .ColumnPass(1'b0)
   ) u_inv_row (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .beat_in   (inv_turn_beat),
-      .data_in   (inv_turn),
-      .beat_out  (long_row_beat),
-      .next_valid(long_row_next),
-      .data_out  (long_row)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .beat_in  (inv_turn_beat),
+      .data_in  (inv_turn),
+      .beat_out (long_row_beat),
+      .next_beat(long_row_next),
+      .data_out (long_row)
   );
 
   tpz_rdo_short #(
@@ -452,40 +532,64 @@ module tpz_rdo_lane
   );
 
   assign inv_row_beat = short_row_beat.valid ? short_row_beat : long_row_beat;
-  assign inv_row_next = short_row_next || long_row_next;
   assign inv_row = short_row_beat.valid ? short_row : long_row;
 
-  // Prediction and original of each beat, in beat order
+  // Prediction and original of each long beat, kept in issue order per class
+  // until its residual comes back. A 4x4 beat goes down a delay line instead.
+  logic pred_long;
+  logic pred_chain;
+  logic next_chain;
+  logic [KeepAddrW-2:0] bg_write;
+  logic [KeepAddrW-3:0] chain_write;
+  logic [KeepAddrW-2:0] bg_read;
+  logic [KeepAddrW-3:0] chain_read;
+  sample_t [1:0][BeatElems-1:0] long_late;
+  sample_t [ShortDelay-1:0][1:0][BeatElems-1:0] short_late;
   sample_t [1:0][BeatElems-1:0] pred_orig_late;
+
+  assign pred_long = pred_beat.valid && pred_beat.log2_size != 3'd2;
+  assign pred_chain = pred_beat.ctx[CtxW-1];
+  assign next_chain = long_row_next.ctx[CtxW-1];
+  assign keep_read = long_row_next.valid && !next_chain;
+  assign keep_read_chain = long_row_next.valid && next_chain;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      fifo_write <= '0;
-      fifo_read  <= '0;
+      bg_write <= '0;
+      chain_write <= '0;
+      bg_read <= '0;
+      chain_read <= '0;
     end else begin
-      if (pred_beat.valid) fifo_write <= fifo_write + FifoAddrW'(1);
-      if (inv_row_next) fifo_read <= fifo_read + FifoAddrW'(1);
+      if (pred_long && !pred_chain) bg_write <= bg_write + 1'b1;
+      if (pred_long && pred_chain) chain_write <= chain_write + 1'b1;
+      if (keep_read) bg_read <= bg_read + 1'b1;
+      if (keep_read_chain) chain_read <= chain_read + 1'b1;
     end
   end
 
   tpz_ram_1r1w #(
-      .Depth(FifoDepth),
+      .Depth(KeepBgBeats + KeepChainBeats),
       .Width(2 * BeatElems * SampleW)
-  ) u_pred_fifo (
+  ) u_pred_keep (
       .clk    (clk),
-      .wr_en  (pred_beat.valid),
-      .wr_addr(fifo_write),
+      .wr_en  (pred_long),
+      .wr_addr(pred_chain ? {2'b10, chain_write} : {1'b0, bg_write}),
       .wr_data({orig, pred}),
-      .rd_en  (inv_row_next),
-      .rd_addr(fifo_read),
-      .rd_data(pred_orig_late)
+      .rd_en  (long_row_next.valid),
+      .rd_addr(next_chain ? {2'b10, chain_read} : {1'b0, bg_read}),
+      .rd_data(long_late)
   );
+
+  always_ff @(posedge clk) begin
+    short_late[0] <= {orig, pred};
+    for (int stage = 1; stage < ShortDelay; stage++) short_late[stage] <= short_late[stage-1];
+  end
+
+  assign pred_orig_late = short_row_beat.valid ? short_late[ShortDelay-1] : long_late;
 
   // Reconstruction
   beat_t recon_beat;
   sample_t [BeatElems-1:0] recon;
-  logic recon_done;
-  ctx_t recon_ctx;
   logic [SseW-1:0] sse;
   logic [31:0][SampleW-1:0] bottom;
   logic [31:0][SampleW-1:0] right;
@@ -554,22 +658,8 @@ module tpz_rdo_lane
       .loop_levels(loop_levels)
   );
 
-  // Results, kept by context and handed out in context order. A result that finds
-  // the port free goes out in the cycle it is finished and is held in direct_q if
-  // the port stalls. Otherwise it waits in the queue, whose next entry is read
-  // while the current one is taken, so the port can move one a cycle.
+  // Results
   result_t finished;
-  result_t queued;
-  result_t direct_q;
-  logic direct_sel;
-  logic held;
-  logic [CtxDepth-1:0] finished_valid;
-  ctx_t fetch_ctx;
-  logic fetch;
-  logic pass;
-  logic direct;
-  logic block_valid;
-  result_t block_result;
 
   assign finished = '{
           id: job_id[recon_ctx],
@@ -580,68 +670,18 @@ module tpz_rdo_lane
           right: right
       };
 
-  tpz_ram_1r1w #(
-      .Depth(CtxDepth),
-      .Width($bits(result_t))
-  ) u_results (
-      .clk    (clk),
-      .wr_en  (recon_done && !pass && !direct),
-      .wr_addr(recon_ctx),
-      .wr_data(finished),
-      .rd_en  (fetch),
-      .rd_addr(fetch_ctx),
-      .rd_data(queued)
+  tpz_rdo_results u_results (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .done       (recon_done),
+      .done_ctx   (recon_ctx),
+      .finished   (finished),
+      .loop_valid (loop_valid),
+      .loop_result(loop_result),
+      .loop_pop   (loop_pop),
+      .pop        (pop),
+      .pop_ctx    (pop_ctx),
+      .result     (result)
   );
-
-  assign pass = recon_done && recon_ctx == fetch_ctx && !finished_valid[fetch_ctx] && !held;
-  assign fetch = finished_valid[fetch_ctx] && (!held || pop);
-  assign direct = recon_done && recon_ctx == fetch_ctx && !finished_valid[fetch_ctx] && held && pop;
-  assign block_valid = held || pass;
-  assign block_result = pass ? finished : direct_sel ? direct_q : queued;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      finished_valid <= '0;
-      held <= 1'b0;
-      fetch_ctx <= '0;
-      direct_sel <= 1'b0;
-    end else begin
-      if (recon_done && !pass && !direct) finished_valid[recon_ctx] <= 1'b1;
-      if (fetch) begin
-        finished_valid[fetch_ctx] <= 1'b0;
-        direct_sel <= 1'b0;
-      end else if (direct || pass) begin
-        direct_sel <= 1'b1;
-      end
-      if (fetch || direct || pass) fetch_ctx <= fetch_ctx + ctx_t'(1);
-      held <= fetch || direct || (pass && !pop) || (held && !pop);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (direct || pass) direct_q <= finished;
-  end
-
-  // Result port, the block path first. A result that is not taken keeps the
-  // port until it is, so the payload holds.
-  logic locked;
-  logic locked_loop;
-  logic show_loop;
-
-  assign show_loop = locked ? locked_loop : !block_valid && loop_valid;
-  assign result.valid = show_loop ? loop_valid : block_valid;
-  assign result.result = show_loop ? loop_result : block_result;
-  assign pop = result.valid && result.ready && !show_loop;
-  assign loop_pop = result.valid && result.ready && show_loop;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      locked <= 1'b0;
-      locked_loop <= 1'b0;
-    end else begin
-      locked <= result.valid && !result.ready;
-      locked_loop <= show_loop;
-    end
-  end
 
 endmodule

@@ -426,9 +426,12 @@ module tpz_rdo_loop
       .right    (right)
   );
 
-  // Loop store. Levels arrive in column order and are kept in raster order.
+  // Loop store. The samples are flops, because every slot's edges are shown on
+  // the link in every cycle, while the levels are read by commits alone and sit
+  // in a RAM. Levels arrive in column order and are kept in raster order.
   sample_t [LoopSlots-1:0][BeatElems-1:0] store_samples;
-  coef_t [LoopSlots-1:0][BeatElems-1:0] store_coefs;
+  coef_t [BeatElems-1:0] level_word;
+  logic [LoopSlotW-1:0] read_slot_q;
   logic [LoopSlots-1:0] pending;
   logic [LoopSlots-1:0][LoopCtxW-1:0] owner;
   logic [LoopSlotW-1:0] fresh_slot;
@@ -438,14 +441,8 @@ module tpz_rdo_loop
   assign fresh_owned = inv_beat.valid && owner[fresh_slot] == LoopCtxW'(inv_beat.ctx);
 
   always_ff @(posedge clk) begin
-    if (level_beat.valid) begin
-      for (int r = 0; r < 4; r++) begin
-        for (int c = 0; c < 4; c++) begin
-          store_coefs[job_slot[LoopCtxW'(level_beat.ctx)]][4*r+c] <= levels[4*c+r];
-        end
-      end
-    end
     if (inv_beat.valid) store_samples[fresh_slot] <= fresh;
+    read_slot_q <= store_slot;
   end
 
   always_ff @(posedge clk) begin
@@ -478,8 +475,26 @@ module tpz_rdo_loop
     loop_out.lend = lend;
     loop_out.lent = cache_data;
   end
-  assign store_recon  = store_samples[store_slot];
-  assign store_levels = store_coefs[store_slot];
+  always_comb begin
+    for (int r = 0; r < 4; r++) begin
+      for (int c = 0; c < 4; c++) level_word[4*r+c] = levels[4*c+r];
+    end
+  end
+
+  tpz_ram_1r1w #(
+      .Depth(LoopSlots),
+      .Width(BlkLevelW)
+  ) u_levels (
+      .clk    (clk),
+      .wr_en  (level_beat.valid),
+      .wr_addr(job_slot[LoopCtxW'(level_beat.ctx)]),
+      .wr_data(level_word),
+      .rd_en  (1'b1),
+      .rd_addr(store_slot),
+      .rd_data(store_levels)
+  );
+
+  assign store_recon = store_samples[read_slot_q];
 
   // Results in context order. One that finds the queue empty may leave in the
   // cycle it is finished, and is kept like the others if the port is busy.

@@ -8,9 +8,12 @@ package tpz_rdo_pkg;
   localparam int MaxBeats = 64;
   localparam int BeatIdxW = 6;
 
-  // Job contexts of one lane
+  // Job contexts of one lane, background jobs in the lower half and chain jobs
+  // in the upper half, so the top bit of a context names its class
   localparam int CtxDepth = 32;
   localparam int CtxW = 5;
+  localparam int ClassCtx = 16;
+  localparam int ClassCtxW = 4;
 
   // Stage latencies in cycles, a 32-point pass taking one cycle more
   localparam int FwdLatency = 3;
@@ -33,18 +36,41 @@ package tpz_rdo_pkg;
   // A 4x4 block skips the long passes and its one beat through each transposer
   localparam int LaneShortGain = 2 * FwdLatency + 2 * InvLatency + 2 - ShortFwdLatency
       - ShortInvLatency;
+
+  // A chain 32x32 block is read out of the first transposer two cycles before
+  // its last beat is in. Each column beat needs only row beats written by then,
+  // and the one it needs soonest is forwarded in the cycle it is written.
+  localparam int ChainEarlyRead = 2;
+
+  // Transposer entries per bank: a ring for background blocks and one for chain
+  // blocks. Background blocks need three 32x32 blocks of room to keep one a beat.
+  localparam int TurnBgEntries = 192;
+  localparam int TurnChainEntries = 64;
+  localparam int TurnDepth = TurnBgEntries + TurnChainEntries;
+  localparam int TurnAddrW = 8;
+  localparam int TurnBlocks = 8;
+
+  // Prediction and original kept for reconstruction, background and chain regions
+  localparam int KeepBgBeats = 256;
+  localparam int KeepChainBeats = 128;
+  localparam int KeepAddrW = 9;
+
+  // Cycles ahead that the schedule tracks chain reads of each transposer
+  localparam int TurnHorizon = 136;
+  localparam int UnturnHorizon = 210;
   /* verilator lint_off UNUSEDPARAM */
   // Read by the checker, the testbenches and schedules outside the lanes. A job
   // taken on a free lane with its sources ready has its first prediction beat
   // LaneFirstBeat cycles after the accept, on the block path and the loop path
-  // alike, and a loop job's first beat comes LaneLoopTurn cycles after the first
-  // beat of the job it splices from.
+  // alike, and a chain job does so with background blocks in flight too. The
+  // latencies run from that beat to the result, and a loop job's first beat
+  // comes LaneLoopTurn cycles after the first beat of the job it splices from.
   localparam int LaneFirstBeat = 4;
   localparam int LaneLoopTurn = 9;
   localparam int LaneLatency4x4 = LaneFixed + 3 - LaneShortGain;
   localparam int LaneLatency8x8 = LaneFixed + 12;
   localparam int LaneLatency16x16 = LaneFixed + 48;
-  localparam int LaneLatency32x32 = LaneFixed + 192 + LaneWideExtra;
+  localparam int LaneLatency32x32 = LaneFixed + 192 + LaneWideExtra - ChainEarlyRead;
   /* verilator lint_on UNUSEDPARAM */
 
   // Original cache: four banks of two halves of 4-sample quads, two CTUs

@@ -1,8 +1,8 @@
-// Intra prediction of one job, a beat per cycle, with the original samples of the
-// same beat. In the cycle a job is taken we smooth its references into left and
-// above lines, and the generator loads them with the angular reference of the
-// mode and the DC value. It then evaluates planar, DC or angular prediction per
-// sample. The lane spaces its accepts so that a load never cuts a job short.
+// Intra prediction of block-path jobs, a beat per cycle, with the original samples
+// of the same beat. In the cycle a job is taken we smooth its references, and the
+// next cycle loads a generator with the angular reference of the mode and the DC
+// value. A chain job has its own generator and always issues, while background
+// jobs wait in a second generator and a spare register until the lane lets them.
 module tpz_rdo_pred
   import tpz_pkg::*;
   import tpz_rdo_pkg::*;
@@ -10,6 +10,7 @@ module tpz_rdo_pred
     input  logic                                    clk,
     input  logic                                    rst_n,
     input  logic                                    accept,
+    input  logic                                    chain_in,
     input  logic       [  MaxRefs-1:0][SampleW-1:0] refs_in,
     input  mode_t                                   mode_in,
     input  logic       [          2:0]              log2_size_in,
@@ -20,6 +21,13 @@ module tpz_rdo_pred
     input  logic                                    region_in,
     input  logic                                    bit_depth_10_in,
     input  logic                                    strong_smooth_in,
+    input  logic                                    chain_go,
+    input  logic                                    bg_start_ok,
+    input  logic                                    bg_short_ok,
+    output logic                                    bg_room,
+    output logic       [          2:0]              bg_log2_size,
+    output logic                                    bg_start,
+    output logic                                    short_issue,
     output cache_req_t                              cache_req,
     input  sample_t    [BeatElems-1:0]              cache_data,
     output beat_t                                   beat_out,
@@ -35,6 +43,7 @@ module tpz_rdo_pred
 
   typedef struct packed {
     logic valid;
+    logic chain;
     ctx_t ctx;
     logic region;
     logic bit_depth_10;
@@ -52,6 +61,7 @@ module tpz_rdo_pred
   // Job fields, smoothed in the cycle the job is taken
   always_comb begin
     setup_in.valid = accept;
+    setup_in.chain = chain_in;
     setup_in.ctx = ctx_in;
     setup_in.region = region_in;
     setup_in.bit_depth_10 = bit_depth_10_in;
@@ -66,6 +76,7 @@ module tpz_rdo_pred
   always_ff @(posedge clk) begin
     if (!rst_n) setup_q[0].valid <= 1'b0;
     else setup_q[0].valid <= setup_in.valid;
+    setup_q[0].chain <= setup_in.chain;
     setup_q[0].ctx <= setup_in.ctx;
     setup_q[0].region <= setup_in.region;
     setup_q[0].bit_depth_10 <= setup_in.bit_depth_10;
@@ -238,8 +249,7 @@ module tpz_rdo_pred
     for (int j = 0; j < 4; j++) begin
       pair[j] = DcW'(dc_part_q[2*j]) + DcW'(dc_part_q[2*j+1]);
     end
-    dc_sum = (pair[0] + pair[1]) + (pair[2] + pair[3])
-        + (DcW'(1) << setup_q[0].log2_size);
+    dc_sum = (pair[0] + pair[1]) + (pair[2] + pair[3]) + (DcW'(1) << setup_q[0].log2_size);
   end
 
   // Angular reference of the mode, ext[i + ExtLow] = ref[i] for i = -32 .. 65
@@ -270,83 +280,162 @@ module tpz_rdo_pred
     end
   end
 
-  // Beat generator
+  // Generators
   typedef enum logic [1:0] {
     KindPlanar,
     KindDc,
     KindAngular
   } kind_e;
 
-  logic active;
-  logic [BeatIdxW-1:0] beat;
-  logic [BeatIdxW-1:0] last_beat;
-  ctx_t gen_ctx;
-  logic gen_region;
-  logic gen_bit_depth_10;
-  logic gen_dst;
-  logic [2:0] gen_log2_size;
-  comp_e gen_comp;
-  logic [3:0] gen_x4;
-  logic [3:0] gen_y4;
-  kind_e gen_kind;
-  logic gen_vertical;
-  logic signed [6:0] gen_angle;
-  logic gen_dc_filter;
-  logic gen_hor_filter;
-  logic gen_ver_filter;
-  sample_t gen_dc;
-  sample_t gen_corner;
-  sample_t [ExtLen-1:0] gen_ext;
-  sample_t [32:0] gen_left;
-  sample_t [32:0] gen_above;
+  typedef struct packed {
+    logic [BeatIdxW-1:0] last_beat;
+    ctx_t ctx;
+    logic region;
+    logic bit_depth_10;
+    logic dst;
+    logic [2:0] log2_size;
+    comp_e comp;
+    logic [3:0] x4;
+    logic [3:0] y4;
+    kind_e kind;
+    logic vertical;
+    logic signed [6:0] angle;
+    logic dc_filter;
+    logic hor_filter;
+    logic ver_filter;
+    sample_t dc;
+    sample_t corner;
+    sample_t [ExtLen-1:0] ext;
+    sample_t [32:0] left;
+    sample_t [32:0] above;
+  } gen_t;
+
+  gen_t loaded;
+
+  always_comb begin
+    logic luma_edge;
+    luma_edge = setup_q[0].comp == CompY && setup_q[0].log2_size != 3'd5;
+    loaded.last_beat = BeatIdxW'(block_beats(setup_q[0].log2_size) - 7'd1);
+    loaded.ctx = setup_q[0].ctx;
+    loaded.region = setup_q[0].region;
+    loaded.bit_depth_10 = setup_q[0].bit_depth_10;
+    loaded.dst = setup_q[0].comp == CompY && setup_q[0].log2_size == 3'd2;
+    loaded.log2_size = setup_q[0].log2_size;
+    loaded.comp = setup_q[0].comp;
+    loaded.x4 = setup_q[0].x4;
+    loaded.y4 = setup_q[0].y4;
+    if (setup_q[0].mode == ModePlanar) loaded.kind = KindPlanar;
+    else if (setup_q[0].mode == ModeDc) loaded.kind = KindDc;
+    else loaded.kind = KindAngular;
+    loaded.vertical = setup_q[0].mode >= 6'd18;
+    loaded.angle = pred_angle(setup_q[0].mode);
+    loaded.dc_filter = luma_edge && setup_q[0].mode == ModeDc;
+    loaded.hor_filter = luma_edge && setup_q[0].mode == ModeHor;
+    loaded.ver_filter = luma_edge && setup_q[0].mode == ModeVer;
+    loaded.dc = dc;
+    loaded.corner = corner_q;
+    loaded.ext = ext;
+    loaded.left = left_q[32:0];
+    loaded.above = above_q[32:0];
+  end
+
+  // The chain generator issues every cycle once loaded. The background one
+  // issues when the lane allows it, and a spare register takes the next
+  // background job meanwhile, so background blocks can follow without a gap.
+  gen_t chain_gen;
+  gen_t bg_gen;
+  gen_t spare_gen;
+  logic chain_busy;
+  logic bg_busy;
+  logic spare_valid;
+  logic [BeatIdxW-1:0] chain_beat;
+  logic [BeatIdxW-1:0] bg_beat;
+  logic chain_issue;
+  logic bg_issue;
+  logic bg_last;
+  logic bg_free;
+  logic setup_bg;
+  logic chain_soon;
+  logic wide_q;
+
+  assign chain_issue = chain_busy;
+  assign setup_bg = setup_q[0].valid && !setup_q[0].chain;
+  assign bg_log2_size = bg_gen.log2_size;
+  assign bg_last = bg_beat == bg_gen.last_beat;
+
+  // A background pair of 32x32 beats must not straddle the start of a chain
+  // block, and a narrow beat never follows a wide one, because the row pass
+  // hands out wide beats a cycle later.
+  assign chain_soon = (chain_busy && chain_beat != chain_gen.last_beat)
+      || (setup_q[0].valid && setup_q[0].chain) || chain_go;
+
+  always_comb begin
+    bg_issue = 1'b0;
+    if (bg_busy && !chain_issue && (bg_beat != '0 || bg_start_ok)) begin
+      case (bg_gen.log2_size)
+        3'd2: bg_issue = !wide_q && bg_short_ok;
+        3'd5: bg_issue = bg_beat[0] || !chain_soon;
+        default: bg_issue = !wide_q;
+      endcase
+    end
+  end
+
+  assign bg_start = bg_issue && bg_beat == '0;
+  // Kept apart from bg_issue, which also looks at the job port through chain_soon
+  assign short_issue = (chain_issue && chain_gen.log2_size == 3'd2)
+      || (bg_busy && !chain_issue && bg_gen.log2_size == 3'd2 && !wide_q && bg_short_ok);
+  assign bg_free = !bg_busy || (bg_issue && bg_last);
+  assign bg_room = 2'(bg_busy) + 2'(spare_valid) + 2'(setup_bg) - 2'(bg_issue && bg_last) <= 2'd1;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      active <= 1'b0;
-      beat   <= '0;
-    end else if (setup_q[0].valid) begin
-      active <= 1'b1;
-      beat   <= '0;
-    end else if (active) begin
-      active <= beat != last_beat;
-      beat   <= beat + BeatIdxW'(1);
+      chain_busy <= 1'b0;
+      bg_busy <= 1'b0;
+      spare_valid <= 1'b0;
+      chain_beat <= '0;
+      bg_beat <= '0;
+      wide_q <= 1'b0;
+    end else begin
+      wide_q <= (chain_issue && chain_gen.log2_size == 3'd5)
+          || (bg_issue && bg_gen.log2_size == 3'd5);
+      if (setup_q[0].valid && setup_q[0].chain) begin
+        chain_busy <= 1'b1;
+        chain_beat <= '0;
+      end else if (chain_issue) begin
+        chain_busy <= chain_beat != chain_gen.last_beat;
+        chain_beat <= chain_beat + BeatIdxW'(1);
+      end
+      if (bg_issue) bg_beat <= bg_beat + BeatIdxW'(1);
+      if (bg_free) begin
+        bg_busy <= spare_valid || setup_bg;
+        bg_beat <= '0;
+        spare_valid <= spare_valid && setup_bg;
+      end else if (setup_bg) begin
+        spare_valid <= 1'b1;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (setup_q[0].valid) begin
-      logic luma_edge;
-      luma_edge = setup_q[0].comp == CompY && setup_q[0].log2_size != 3'd5;
-      last_beat <= BeatIdxW'(block_beats(setup_q[0].log2_size) - 7'd1);
-      gen_ctx <= setup_q[0].ctx;
-      gen_region <= setup_q[0].region;
-      gen_bit_depth_10 <= setup_q[0].bit_depth_10;
-      gen_dst <= setup_q[0].comp == CompY && setup_q[0].log2_size == 3'd2;
-      gen_log2_size <= setup_q[0].log2_size;
-      gen_comp <= setup_q[0].comp;
-      gen_x4 <= setup_q[0].x4;
-      gen_y4 <= setup_q[0].y4;
-      if (setup_q[0].mode == ModePlanar) gen_kind <= KindPlanar;
-      else if (setup_q[0].mode == ModeDc) gen_kind <= KindDc;
-      else gen_kind <= KindAngular;
-      gen_vertical <= setup_q[0].mode >= 6'd18;
-      gen_angle <= pred_angle(setup_q[0].mode);
-      gen_dc_filter <= luma_edge && setup_q[0].mode == ModeDc;
-      gen_hor_filter <= luma_edge && setup_q[0].mode == ModeHor;
-      gen_ver_filter <= luma_edge && setup_q[0].mode == ModeVer;
-      gen_dc <= dc;
-      gen_corner <= corner_q;
-      gen_ext <= ext;
-      gen_left <= left_q[32:0];
-      gen_above <= above_q[32:0];
-    end
+    if (setup_q[0].valid && setup_q[0].chain) chain_gen <= loaded;
+    if (bg_free) bg_gen <= spare_valid ? spare_gen : loaded;
+    if (setup_bg && (spare_valid || !bg_free)) spare_gen <= loaded;
   end
+
+  // Beat of this cycle
+  gen_t cur;
+  logic [BeatIdxW-1:0] beat;
+  logic active;
+
+  assign cur = chain_issue ? chain_gen : bg_gen;
+  assign beat = chain_issue ? chain_beat : bg_beat;
+  assign active = chain_issue || bg_issue;
 
   // Original cache read of the current beat
   always_comb begin
     logic [4:0] first_row;
     logic [2:0] first_col4;
-    case (gen_log2_size)
+    case (cur.log2_size)
       3'd2: begin
         first_row  = '0;
         first_col4 = '0;
@@ -365,11 +454,11 @@ module tpz_rdo_pred
       end
     endcase
     cache_req.valid = active;
-    cache_req.region = gen_region;
-    cache_req.comp = gen_comp;
-    cache_req.row = {gen_y4, 2'b00} + 6'(first_row);
-    cache_req.col4 = gen_x4 + 4'(first_col4);
-    cache_req.log2_size = gen_log2_size;
+    cache_req.region = cur.region;
+    cache_req.comp = cur.comp;
+    cache_req.row = {cur.y4, 2'b00} + 6'(first_row);
+    cache_req.col4 = cur.x4 + 4'(first_col4);
+    cache_req.log2_size = cur.log2_size;
   end
 
   // Reference samples of every position in the beat. The next job may load the
@@ -407,31 +496,31 @@ module tpz_rdo_pred
       logic [4:0] across;
       logic signed [12:0] projection;
       logic [ExtIdxW-1:0] idx;
-      pos = row_beat_pos(gen_log2_size, beat, e);
+      pos = row_beat_pos(cur.log2_size, beat, e);
       x_q[e] <= pos[4:0];
       y_q[e] <= pos[9:5];
-      along = gen_vertical ? 6'(pos[9:5]) + 6'd1 : 6'(pos[4:0]) + 6'd1;
-      across = gen_vertical ? pos[4:0] : pos[9:5];
-      projection = 13'(signed'({1'b0, along})) * 13'(gen_angle);
+      along = cur.vertical ? 6'(pos[9:5]) + 6'd1 : 6'(pos[4:0]) + 6'd1;
+      across = cur.vertical ? pos[4:0] : pos[9:5];
+      projection = 13'(signed'({1'b0, along})) * 13'(cur.angle);
       idx = ExtIdxW'(13'(projection >>> 5) + 13'(across) + 13'd1 + 13'(ExtLow));
-      near_q[e] <= gen_ext[idx];
-      far_q[e] <= gen_ext[idx+ExtIdxW'(1)];
+      near_q[e] <= cur.ext[idx];
+      far_q[e] <= cur.ext[idx+ExtIdxW'(1)];
       frac_q[e] <= projection[4:0];
-      left_q2[e] <= gen_left[pos[9:5]];
-      above_q2[e] <= gen_above[pos[4:0]];
+      left_q2[e] <= cur.left[pos[9:5]];
+      above_q2[e] <= cur.above[pos[4:0]];
     end
-    job_q.kind <= gen_kind;
-    job_q.log2_size <= gen_log2_size;
-    job_q.bit_depth_10 <= gen_bit_depth_10;
-    job_q.dc_filter <= gen_dc_filter;
-    job_q.hor_filter <= gen_hor_filter;
-    job_q.ver_filter <= gen_ver_filter;
-    job_q.dc <= gen_dc;
-    job_q.corner <= gen_corner;
-    job_q.left_first <= gen_left[0];
-    job_q.above_first <= gen_above[0];
-    job_q.left_end <= gen_left[6'd1<<gen_log2_size];
-    job_q.above_end <= gen_above[6'd1<<gen_log2_size];
+    job_q.kind <= cur.kind;
+    job_q.log2_size <= cur.log2_size;
+    job_q.bit_depth_10 <= cur.bit_depth_10;
+    job_q.dc_filter <= cur.dc_filter;
+    job_q.hor_filter <= cur.hor_filter;
+    job_q.ver_filter <= cur.ver_filter;
+    job_q.dc <= cur.dc;
+    job_q.corner <= cur.corner;
+    job_q.left_first <= cur.left[0];
+    job_q.above_first <= cur.above[0];
+    job_q.left_end <= cur.left[6'd1<<cur.log2_size];
+    job_q.above_end <= cur.above[6'd1<<cur.log2_size];
   end
 
   always_ff @(posedge clk) begin
@@ -440,12 +529,12 @@ module tpz_rdo_pred
     end else begin
       tag_q.valid <= active;
       tag_q.first <= beat == '0;
-      tag_q.last <= beat == last_beat;
+      tag_q.last <= beat == cur.last_beat;
       tag_q.index <= beat;
-      tag_q.log2_size <= gen_log2_size;
-      tag_q.bit_depth_10 <= gen_bit_depth_10;
-      tag_q.dst <= gen_dst;
-      tag_q.ctx <= gen_ctx;
+      tag_q.log2_size <= cur.log2_size;
+      tag_q.bit_depth_10 <= cur.bit_depth_10;
+      tag_q.dst <= cur.dst;
+      tag_q.ctx <= cur.ctx;
     end
   end
 

@@ -1,6 +1,7 @@
 // Rate of a transform block from its levels: table cost of every level plus the
 // coded block flag. The sum is accumulated over the beats of a job and reported
-// once, after its last beat.
+// once, after its last beat. Background and chain beats may interleave, so each
+// class keeps its own sum, and a one-beat block touches neither.
 module tpz_rdo_rate
   import tpz_pkg::*;
   import tpz_rdo_pkg::*;
@@ -35,8 +36,8 @@ module tpz_rdo_rate
   logic [BeatElems-1:0][LevelCostW-1:0] cost_q;
   logic [1:0] nonzero_stage_q;
   logic [BeatCostW-1:0] beat_cost_q;
-  logic [RateW-1:0] block_q;
-  logic block_nonzero_q;
+  logic [1:0][RateW-1:0] block_q;
+  logic [1:0] block_nonzero_q;
 
   // Tag pipeline
   always_ff @(posedge clk) begin
@@ -109,10 +110,14 @@ module tpz_rdo_rate
   always_ff @(posedge clk) begin
     logic [RateW-1:0] total;
     logic nonzero;
-    total = (beat_q[2].first ? '0 : block_q) + RateW'(beat_cost_q);
-    nonzero = (!beat_q[2].first && block_nonzero_q) || nonzero_stage_q[1];
-    block_q <= total;
-    block_nonzero_q <= nonzero;
+    logic class_sel;
+    class_sel = beat_q[2].ctx[CtxW-1];
+    total = (beat_q[2].first ? '0 : block_q[class_sel]) + RateW'(beat_cost_q);
+    nonzero = (!beat_q[2].first && block_nonzero_q[class_sel]) || nonzero_stage_q[1];
+    if (beat_q[2].valid && !(beat_q[2].first && beat_q[2].last)) begin
+      block_q[class_sel] <= total;
+      block_nonzero_q[class_sel] <= nonzero;
+    end
     if (!rst_n) begin
       done <= 1'b0;
     end else begin

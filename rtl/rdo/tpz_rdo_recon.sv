@@ -1,6 +1,7 @@
 // Reconstruction of a beat, its squared error against the original and the edge
 // samples handed back to the tree. The SSE and the edges of a job are reported
-// once, two cycles after its last residual beat.
+// once, two cycles after its last residual beat. Background and chain beats may
+// interleave, so each class gathers its own, and a one-beat block uses neither.
 module tpz_rdo_recon
   import tpz_pkg::*;
   import tpz_rdo_pkg::*;
@@ -31,6 +32,12 @@ module tpz_rdo_recon
 
   sample_t [BeatElems-1:0] recon_q;
   logic [SseW-1:0] block_sse_q;
+  logic [1:0][SseW-1:0] sse_acc;
+  logic class_sel;
+  logic gather;
+
+  assign class_sel = beat_q[0].ctx[CtxW-1];
+  assign gather = beat_q[0].valid && !(beat_q[0].first && beat_q[0].last);
 
   // Tag pipeline
   always_ff @(posedge clk) begin
@@ -60,16 +67,16 @@ module tpz_rdo_recon
 
   // Edges of the block, gathered over its beats and then carried down a short
   // pipeline stage, because 4x4 jobs end every cycle and report a cycle later
-  logic [31:0][SampleW-1:0] right_acc;
-  logic [31:0][SampleW-1:0] bottom_acc;
+  logic [1:0][31:0][SampleW-1:0] right_acc;
+  logic [1:0][31:0][SampleW-1:0] bottom_acc;
   logic [31:0][SampleW-1:0] right_next;
   logic [31:0][SampleW-1:0] bottom_next;
   logic [EdgeStages-1:0][31:0][SampleW-1:0] right_pipe;
   logic [EdgeStages-1:0][31:0][SampleW-1:0] bottom_pipe;
 
   always_comb begin
-    right_next  = beat_q[0].first ? '0 : right_acc;
-    bottom_next = beat_q[0].first ? '0 : bottom_acc;
+    right_next  = beat_q[0].first ? '0 : right_acc[class_sel];
+    bottom_next = beat_q[0].first ? '0 : bottom_acc[class_sel];
     case (beat_q[0].log2_size)
       3'd2: begin
         for (int y = 0; y < 4; y++) right_next[y] = recon_q[4*y+3];
@@ -92,9 +99,9 @@ module tpz_rdo_recon
   end
 
   always_ff @(posedge clk) begin
-    if (beat_q[0].valid) begin
-      right_acc  <= right_next;
-      bottom_acc <= bottom_next;
+    if (gather) begin
+      right_acc[class_sel]  <= right_next;
+      bottom_acc[class_sel] <= bottom_next;
     end
     right_pipe[0]  <= right_next;
     bottom_pipe[0] <= bottom_next;
@@ -114,8 +121,8 @@ module tpz_rdo_recon
       square = SquareW'(diff_q[e] * diff_q[e]);
       beat_sum = beat_sum + BeatSseW'(square);
     end
-    if (beat_q[0].first) block_sse_q <= SseW'(beat_sum);
-    else block_sse_q <= block_sse_q + SseW'(beat_sum);
+    block_sse_q <= (beat_q[0].first ? '0 : sse_acc[class_sel]) + SseW'(beat_sum);
+    if (gather) sse_acc[class_sel] <= (beat_q[0].first ? '0 : sse_acc[class_sel]) + SseW'(beat_sum);
   end
 
   // Report

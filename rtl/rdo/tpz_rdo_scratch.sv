@@ -2,6 +2,7 @@
 // beats and samples in row beats, and we gather each until it completes a group
 // of 4x4 block words, written in one cycle. Word (bx, by) sits in bank
 // (bx + by) mod 8, so a group along a row or down a column never shares a bank.
+// Background, chain and 4x4 beats may interleave, so each gathers on its own.
 module tpz_rdo_scratch
   import tpz_pkg::*;
   import tpz_rdo_pkg::*;
@@ -42,6 +43,8 @@ module tpz_rdo_scratch
   // A group of up to eight words, running along bx or along by
   typedef struct packed {
     logic valid;
+    logic chain;
+    logic short_block;
     logic [3:0] count;
     place_t place;
     logic [3:0] bx;
@@ -49,12 +52,14 @@ module tpz_rdo_scratch
   } group_t;
 
   // Groups of a beat: the words it completes, if it is the last beat of a group
-  function automatic group_t beat_group(input logic valid, input logic [BeatIdxW-1:0] index,
-                                        input logic [2:0] log2_size, input place_t job_place,
-                                        input logic along_y);
+  function automatic group_t beat_group(
+      input logic valid, input logic chain, input logic [BeatIdxW-1:0] index,
+      input logic [2:0] log2_size, input place_t job_place, input logic along_y);
     group_t group;
     logic [3:0] step;
     group.valid = 1'b0;
+    group.chain = chain;
+    group.short_block = log2_size == 3'd2;
     group.place = job_place;
     step = '0;
     case (log2_size)
@@ -84,7 +89,8 @@ module tpz_rdo_scratch
   endfunction
 
   // Level gathering: column (u mod 4) and row v of the current group
-  coef_t [3:0][31:0] level_hold;
+  coef_t [1:0][3:0][31:0] level_hold;
+  coef_t [3:0][3:0] level_short;
   group_t level_group_q;
 
   always_ff @(posedge clk) begin
@@ -109,20 +115,28 @@ module tpz_rdo_scratch
           v = {e[3:0], level_beat.index[0]};
         end
       endcase
-      if (level_beat.valid) level_hold[u][v] <= level_in[e];
+      if (level_beat.valid && level_beat.log2_size == 3'd2) level_short[u][v[1:0]] <= level_in[e];
+      else if (level_beat.valid) level_hold[level_beat.ctx[CtxW-1]][u][v] <= level_in[e];
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) level_group_q <= '0;
     else begin
-      level_group_q <=
-          beat_group(level_beat.valid, level_beat.index, level_beat.log2_size, level_place, 1'b1);
+      level_group_q <= beat_group(
+          level_beat.valid,
+          level_beat.ctx[CtxW-1],
+          level_beat.index,
+          level_beat.log2_size,
+          level_place,
+          1'b1
+      );
     end
   end
 
   // Sample gathering: row (y mod 4) and column x of the current group
-  sample_t [3:0][31:0] recon_hold;
+  sample_t [1:0][3:0][31:0] recon_hold;
+  sample_t [3:0][3:0] recon_short;
   group_t recon_group_q;
 
   always_ff @(posedge clk) begin
@@ -147,15 +161,22 @@ module tpz_rdo_scratch
           x = {recon_beat.index[0], e[3:0]};
         end
       endcase
-      if (recon_beat.valid) recon_hold[y][x] <= recon_in[e];
+      if (recon_beat.valid && recon_beat.log2_size == 3'd2) recon_short[y][x[1:0]] <= recon_in[e];
+      else if (recon_beat.valid) recon_hold[recon_beat.ctx[CtxW-1]][y][x] <= recon_in[e];
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) recon_group_q <= '0;
     else begin
-      recon_group_q <=
-          beat_group(recon_beat.valid, recon_beat.index, recon_beat.log2_size, recon_place, 1'b0);
+      recon_group_q <= beat_group(
+          recon_beat.valid,
+          recon_beat.ctx[CtxW-1],
+          recon_beat.index,
+          recon_beat.log2_size,
+          recon_place,
+          1'b0
+      );
     end
   end
 
@@ -179,7 +200,10 @@ module tpz_rdo_scratch
       bx_high = level_group_q.bx[3];
       by = level_group_q.by + 4'(j);
       for (int r = 0; r < 4; r++) begin
-        for (int q = 0; q < 4; q++) level_word[4*r+q] = level_hold[q][{j, 2'(r)}];
+        for (int q = 0; q < 4; q++) begin
+          level_word[4*r+q] = level_group_q.short_block ? level_short[q][r]
+              : level_hold[level_group_q.chain][q][{j, 2'(r)}];
+        end
       end
       level_wr_en[k] = level_group_q.valid && 4'(j) < level_group_q.count;
       level_wr_addr[k] =
@@ -190,7 +214,10 @@ module tpz_rdo_scratch
       bx_high = 1'((recon_group_q.bx + 4'(j)) >> 3);
       by = recon_group_q.by;
       for (int r = 0; r < 4; r++) begin
-        for (int q = 0; q < 4; q++) recon_word[4*r+q] = recon_hold[r][{j, 2'(q)}];
+        for (int q = 0; q < 4; q++) begin
+          recon_word[4*r+q] = recon_group_q.short_block ? recon_short[r][q]
+              : recon_hold[recon_group_q.chain][r][{j, 2'(q)}];
+        end
       end
       recon_wr_en[k] = recon_group_q.valid && 4'(j) < recon_group_q.count;
       recon_wr_addr[k] =
@@ -200,7 +227,7 @@ module tpz_rdo_scratch
   end
 
   // Commit sequencer. A loop commit copies one word of the loop store, which the
-  // lane reads by loop_slot in the cycle of the final store write.
+  // lane reads by loop_slot in the cycle before the final store write.
   logic busy;
   logic active_from_loop;
   logic [LoopSlotW-1:0] active_loop_slot;
@@ -312,7 +339,6 @@ module tpz_rdo_scratch
     end
     read_bank_q <= read_bank;
     from_loop_q <= active_from_loop;
-    loop_slot   <= active_loop_slot;
     fs_wr.half  <= active_half;
     case (active_comp)
       CompY:   fs_addr_q <= FsAddrW'({read_by, read_bx});
@@ -321,6 +347,7 @@ module tpz_rdo_scratch
     endcase
   end
 
+  assign loop_slot    = active_loop_slot;
   assign fs_wr.addr   = fs_addr_q;
   assign fs_wr.recon  = from_loop_q ? loop_recon : recon_rd_data[read_bank_q];
   assign fs_wr.levels = from_loop_q ? loop_levels : level_rd_data[read_bank_q];

@@ -1,33 +1,46 @@
 // Turns beats of rows into beats of columns, or back, through sixteen banks.
-// Element (a, c) of a block (row a, column c) sits in a bank chosen so that the
-// sixteen elements of a row beat and of a column beat always fall in different
-// banks, for every block size from 8x8 up. The first read of a block goes out in
-// the cycle its last beat is written, with that beat forwarded around the banks,
-// and the two buffers let the next block come in meanwhile.
+// Element (a, c) of a block sits in a bank chosen so that a row beat and a column
+// beat each touch every bank once. Background blocks fill a ring of entries in
+// order and are read out in order when the lane lets them, while a chain block
+// has a ring of its own and is read out from the cycle its last beat is in.
 module tpz_rdo_transpose
   import tpz_pkg::*;
   import tpz_rdo_pkg::*;
 #(
-    parameter bit WriteRows = 1'b1
+    parameter bit WriteRows  = 1'b1,
+    parameter bit EarlyChain = 1'b0
 ) (
     input  logic                  clk,
     input  logic                  rst_n,
     input  beat_t                 beat_in,
     input  coef_t [BeatElems-1:0] data_in,
+    input  logic                  bg_reserve,
+    input  logic  [          2:0] bg_reserve_log2,
+    input  logic                  bg_go,
+    output logic                  bg_want,
+    output logic                  bg_first,
+    output logic                  bg_odd,
+    output logic  [          2:0] bg_log2_size,
+    output logic  [  TurnAddrW:0] bg_space,
+    output logic                  bg_block_room,
+    output logic                  chain_issue,
+    output logic                  chain_done,
+    output logic  [          2:0] chain_log2_size,
+    output logic                  wide_issue,
     output beat_t                 beat_out,
     output coef_t [BeatElems-1:0] data_out
 );
 
   localparam int unsigned Banks = BeatElems;
-  localparam int unsigned BankDepth = 2 * MaxBeats;
-  localparam int unsigned BankAddrW = $clog2(BankDepth);
+  localparam int unsigned BlockW = $clog2(TurnBlocks + 1);
+  localparam int unsigned QueueW = $clog2(TurnBlocks);
 
   typedef struct packed {
     logic [3:0] bank;
     logic [5:0] addr;
   } place_t;
 
-  // Bank and address of element e of beat b, a row beat or a column beat
+  // Bank and address in the block of element e of beat b, a row beat or a column beat
   function automatic place_t element_place(
       input logic [2:0] log2_size, input logic [BeatIdxW-1:0] beat, input int e, input logic rows);
     logic [4:0] a;
@@ -68,16 +81,45 @@ module tpz_rdo_transpose
     return spot;
   endfunction
 
+  // Entry of a block address, from the block's base in its ring
+  function automatic logic [TurnAddrW-1:0] entry(
+      input logic chain, input logic [TurnAddrW-1:0] base, input logic [5:0] addr);
+    logic [TurnAddrW:0] sum;
+    sum = (TurnAddrW + 1)'(base) + (TurnAddrW + 1)'(addr);
+    if (chain) return TurnAddrW'(TurnBgEntries) + TurnAddrW'(sum[5:0]);
+    if (sum >= (TurnAddrW + 1)'(TurnBgEntries)) sum = sum - (TurnAddrW + 1)'(TurnBgEntries);
+    return TurnAddrW'(sum);
+  endfunction
+
+  // Base of the next block in a ring
+  function automatic logic [TurnAddrW-1:0] advance(
+      input logic chain, input logic [TurnAddrW-1:0] base, input logic [2:0] log2_size);
+    logic [TurnAddrW:0] sum;
+    sum = (TurnAddrW + 1)'(base) + (TurnAddrW + 1)'(block_beats(log2_size));
+    if (chain) return TurnAddrW'(sum[5:0]);
+    if (sum >= (TurnAddrW + 1)'(TurnBgEntries)) sum = sum - (TurnAddrW + 1)'(TurnBgEntries);
+    return TurnAddrW'(sum);
+  endfunction
+
   // Write side
-  logic write_buf;
+  logic in_chain;
+  logic [TurnAddrW-1:0] bg_write_base;
+  logic [TurnAddrW-1:0] chain_write_base;
   place_t [Banks-1:0] write_place;
   logic [Banks-1:0] bank_wr_en;
-  logic [Banks-1:0][BankAddrW-1:0] bank_wr_addr;
+  logic [Banks-1:0][TurnAddrW-1:0] bank_wr_addr;
   coef_t [Banks-1:0] bank_wr_data;
 
+  assign in_chain = beat_in.ctx[CtxW-1];
+
   always_ff @(posedge clk) begin
-    if (!rst_n) write_buf <= 1'b0;
-    else if (beat_in.valid && beat_in.last) write_buf <= !write_buf;
+    if (!rst_n) begin
+      bg_write_base <= '0;
+      chain_write_base <= '0;
+    end else if (beat_in.valid && beat_in.last) begin
+      if (in_chain) chain_write_base <= advance(1'b1, chain_write_base, beat_in.log2_size);
+      else bg_write_base <= advance(1'b0, bg_write_base, beat_in.log2_size);
+    end
   end
 
   always_comb begin
@@ -90,60 +132,155 @@ module tpz_rdo_transpose
       bank_wr_data[k] = '0;
       for (int e = 0; e < BeatElems; e++) begin
         if (write_place[e].bank == 4'(k)) begin
-          bank_wr_en[k]   = beat_in.valid;
-          bank_wr_addr[k] = {write_buf, write_place[e].addr};
+          bank_wr_en[k] = beat_in.valid;
+          bank_wr_addr[k] =
+              entry(in_chain, in_chain ? chain_write_base : bg_write_base, write_place[e].addr);
           bank_wr_data[k] = data_in[e];
         end
       end
     end
   end
 
-  // Read sequencer, started by the last beat of a block in the same cycle
-  logic start;
-  logic reading;
-  logic read_buf;
-  beat_t read_tag;
-  logic [BeatIdxW-1:0] read_last;
-  logic now_reading;
-  logic now_buf;
-  beat_t now_tag;
-  logic [BeatIdxW-1:0] now_last;
+  // Background blocks written and not yet read, oldest first
+  beat_t bg_queue[TurnBlocks];
+  logic [QueueW-1:0] queue_head;
+  logic [QueueW-1:0] queue_tail;
+  logic [BlockW-1:0] queue_count;
+  logic bg_written;
+  logic bg_pop;
 
-  assign start = beat_in.valid && beat_in.last;
-
-  always_comb begin
-    now_reading = reading;
-    now_buf = read_buf;
-    now_tag = read_tag;
-    now_last = read_last;
-    if (start) begin
-      now_reading = 1'b1;
-      now_buf = write_buf;
-      now_tag = beat_in;
-      now_tag.first = 1'b1;
-      now_tag.last = 1'b0;
-      now_tag.index = '0;
-      now_last = BeatIdxW'(block_beats(beat_in.log2_size) - 7'd1);
-    end
-  end
+  assign bg_written = beat_in.valid && beat_in.last && !in_chain;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      reading  <= 1'b0;
-      read_tag <= '0;
+      queue_head  <= '0;
+      queue_tail  <= '0;
+      queue_count <= '0;
     end else begin
-      reading <= now_reading && now_tag.index != now_last;
-      read_tag <= now_tag;
-      read_tag.first <= 1'b0;
-      read_tag.last <= now_tag.index + BeatIdxW'(1) == now_last;
-      read_tag.index <= now_tag.index + BeatIdxW'(1);
+      if (bg_written) queue_tail <= queue_tail + QueueW'(1);
+      if (bg_pop) queue_head <= queue_head + QueueW'(1);
+      queue_count <= queue_count + BlockW'(bg_written) - BlockW'(bg_pop);
     end
-    read_buf  <= now_buf;
-    read_last <= now_last;
+    if (bg_written) bg_queue[queue_tail] <= beat_in;
   end
 
+  // Chain read, started by the last beat of the block, or for a 32x32 block in
+  // the first transposer by its beat 61
+  logic chain_start;
+  logic chain_reading;
+  beat_t chain_tag;
+  logic [TurnAddrW-1:0] chain_read_base;
+
+  always_comb begin
+    chain_start = beat_in.valid && in_chain && beat_in.last;
+    if (EarlyChain && beat_in.log2_size == 3'd5) begin
+      chain_start = beat_in.valid && in_chain
+          && beat_in.index == BeatIdxW'(MaxBeats - 1 - ChainEarlyRead);
+    end
+  end
+
+  // Background read
+  logic bg_reading;
+  beat_t bg_tag;
+  logic [TurnAddrW-1:0] bg_read_base;
+  beat_t head_tag;
+
+  assign head_tag = bg_queue[queue_head];
+  assign bg_want = bg_reading || queue_count != '0;
+  assign bg_first = !bg_reading;
+  assign bg_odd = bg_reading && bg_tag.index[0];
+  assign bg_log2_size = bg_reading ? bg_tag.log2_size : head_tag.log2_size;
+  assign bg_pop = bg_go && !bg_reading;
+
+  // Beat read this cycle
+  logic now_reading;
+  logic now_chain;
+  beat_t now_tag;
+  logic [TurnAddrW-1:0] now_base;
+  logic [BeatIdxW-1:0] now_last;
+
+  always_comb begin
+    now_chain   = chain_reading || chain_start;
+    now_reading = now_chain || bg_go;
+    if (chain_start) begin
+      now_tag = beat_in;
+      now_tag.first = 1'b1;
+      now_tag.index = '0;
+      now_base = chain_write_base;
+    end else if (chain_reading) begin
+      now_tag  = chain_tag;
+      now_base = chain_read_base;
+    end else if (bg_reading) begin
+      now_tag  = bg_tag;
+      now_base = bg_read_base;
+    end else begin
+      now_tag = head_tag;
+      now_tag.first = 1'b1;
+      now_tag.index = '0;
+      now_base = bg_read_base;
+    end
+    now_last = BeatIdxW'(block_beats(now_tag.log2_size) - 7'd1);
+    now_tag.valid = now_reading;
+    now_tag.last = now_tag.index == now_last;
+  end
+
+  assign chain_issue = now_chain;
+  assign chain_done = now_chain && now_tag.last;
+  assign chain_log2_size = now_tag.log2_size;
+  assign wide_issue = now_reading && now_tag.log2_size == 3'd5;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      chain_reading <= 1'b0;
+      bg_reading <= 1'b0;
+      bg_read_base <= '0;
+    end else begin
+      if (now_chain) chain_reading <= !now_tag.last;
+      if (bg_go) begin
+        bg_reading <= !now_tag.last;
+        if (now_tag.last) bg_read_base <= advance(1'b0, bg_read_base, now_tag.log2_size);
+      end
+    end
+    if (now_chain) begin
+      chain_tag <= now_tag;
+      chain_tag.first <= 1'b0;
+      chain_tag.index <= now_tag.index + BeatIdxW'(1);
+      chain_read_base <= now_base;
+    end
+    if (bg_go) begin
+      bg_tag <= now_tag;
+      bg_tag.first <= 1'b0;
+      bg_tag.index <= now_tag.index + BeatIdxW'(1);
+    end
+  end
+
+  // Room in the background ring, taken when a block starts upstream and given
+  // back when its last beat has been read
+  logic [TurnAddrW:0] bg_used;
+  logic [BlockW-1:0] bg_blocks;
+  logic bg_release;
+
+  assign bg_release = bg_go && now_tag.last;
+  assign bg_space = (TurnAddrW + 1)'(TurnBgEntries) - bg_used;
+  assign bg_block_room = bg_blocks < BlockW'(TurnBlocks);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bg_used   <= '0;
+      bg_blocks <= '0;
+    end else begin
+      bg_used <= bg_used + (bg_reserve ? (TurnAddrW + 1)'(block_beats(
+          bg_reserve_log2
+      )) : '0) - (bg_release ? (TurnAddrW + 1)'(block_beats(
+          now_tag.log2_size
+      )) : '0);
+      bg_blocks <= bg_blocks + BlockW'(bg_reserve) - BlockW'(bg_release);
+    end
+  end
+
+  // Banks
   place_t [Banks-1:0] read_place;
-  logic [Banks-1:0][BankAddrW-1:0] bank_rd_addr;
+  logic [Banks-1:0][TurnAddrW-1:0] bank_rd_addr;
   coef_t [Banks-1:0] bank_rd_data;
 
   always_comb begin
@@ -153,14 +290,16 @@ module tpz_rdo_transpose
     for (int k = 0; k < Banks; k++) begin
       bank_rd_addr[k] = '0;
       for (int e = 0; e < BeatElems; e++) begin
-        if (read_place[e].bank == 4'(k)) bank_rd_addr[k] = {now_buf, read_place[e].addr};
+        if (read_place[e].bank == 4'(k)) begin
+          bank_rd_addr[k] = entry(now_chain, now_base, read_place[e].addr);
+        end
       end
     end
   end
 
   for (genvar k = 0; k < Banks; k++) begin : g_bank
     tpz_ram_1r1w #(
-        .Depth(BankDepth),
+        .Depth(TurnDepth),
         .Width(CoefW)
     ) u_bank (
         .clk    (clk),
@@ -174,8 +313,8 @@ module tpz_rdo_transpose
   end
 
   // The banks return the old word for an address written in the same cycle, so
-  // the first read of a block takes the last beat from the write side instead.
-  logic [Banks-1:0] forward_q;
+  // a chain read of the beat being written takes it from the write side instead
+  logic  [Banks-1:0] forward_q;
   coef_t [Banks-1:0] forward_data_q;
 
   always_ff @(posedge clk) begin
@@ -191,12 +330,8 @@ module tpz_rdo_transpose
   coef_t [Banks-1:0] bank_data;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      read_tag_q <= '0;
-    end else begin
-      read_tag_q <= now_tag;
-      read_tag_q.valid <= now_reading;
-    end
+    if (!rst_n) read_tag_q <= '0;
+    else read_tag_q <= now_tag;
     read_place_q <= read_place;
   end
 

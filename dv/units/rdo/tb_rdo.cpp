@@ -28,7 +28,7 @@ constexpr int kFsWords = 384;
 constexpr int kFsCbBase = 256;
 constexpr int kFsCrBase = 320;
 constexpr int kStuckCycles = 20000;
-constexpr int kLoopSlots = 8;
+constexpr int kLoopSlots = 16;
 constexpr int kLoopUnits = tpz::kLoopUnits;
 constexpr int kLoopPeriod = 9;
 
@@ -56,7 +56,19 @@ struct Picture {
 };
 
 enum class Content { kRandom, kSmooth, kExtreme, kNoise, kFlat, kRamp, kWhite };
-enum class Pattern { kAllModes, kRandom, kTiles, kLatency, kRate, kLoopUnits, kLoopChain, kSharedCache };
+enum class Pattern {
+  kAllModes,
+  kRandom,
+  kTiles,
+  kLatency,
+  kRate,
+  kLoopUnits,
+  kLoopChain,
+  kSharedCache,
+  kOutOfOrder,
+  kChainMix,
+  kLoopSlots
+};
 
 struct FsWord {
   int addr = 0;
@@ -88,9 +100,9 @@ struct Job {
   std::array<Splice, kLoopUnits> splice{};
   std::vector<int> lane_refs;
 
-  // Offer only after these jobs are taken and these commits are done, and a few cycles after the
-  // previous job of the lane
+  // Offer only after these jobs are taken, these have returned and these commits are done
   std::vector<int> wait_taken;
+  std::vector<int> wait_returned;
   std::vector<int> wait_commits;
 
   int after_taken = -1;
@@ -135,6 +147,7 @@ struct Commit {
   std::vector<FsWord> words;
   std::vector<bool> written;
   bool done = false;
+  uint64_t take_cycle = 0;
 };
 
 struct Ctu {
@@ -174,9 +187,11 @@ struct TestSpec {
   bool overlap = true;
   int reset_after_jobs = -1;
   int chain_log2 = 3, background_log2 = 5;
+  std::vector<int> queued_log2;  // background blocks taken ahead of each chain job, background_log2 when empty
   bool early_ctu = false;
   bool loop_noise = false;
   int loop_pus = 16;
+  bool loop_beside_chains = false;
   int rate_log2 = 2;
   bool check_latency = false;
   bool check_rate = false;
@@ -246,6 +261,12 @@ std::vector<int> region_addresses(int comp, int x4, int y4, int log2_size) {
   for (int row = 0; row < units; ++row)
     for (int column = 0; column < units; ++column) addresses.push_back(store_address(comp, x4 + column, y4 + row));
   return addresses;
+}
+
+bool shares_words(const Job& a, const Job& b) {
+  if (a.comp != b.comp) return false;
+  const int a_units = (1 << a.log2_size) / 4, b_units = (1 << b.log2_size) / 4;
+  return a.x4 < b.x4 + b_units && b.x4 < a.x4 + a_units && a.y4 < b.y4 + b_units && b.y4 < a.y4 + a_units;
 }
 
 // Expected result and scratch words of one job
@@ -321,7 +342,8 @@ class RdoBench : public UnitBench<Vtpz_rdo_tb, RdoBench> {
   int add_job(int ctu, int lane, int comp, int x4, int y4, int log2_size, int mode, bool chain, bool buf);
   void add_commit(int lane, bool buf, int comp, int x4, int y4, int log2_size, bool half,
                   std::vector<int> prereqs);
-  void claim_slot(int job);
+  void claim_slot(int job, int slot = -1);
+  void protect_commits(int job);
   void add_splice(int job, int unit, int source);
   void resolve_references(Job& job, bool returned);
   void add_loop_commit(int source, bool half, int comp, int x4, int y4);
@@ -333,6 +355,10 @@ class RdoBench : public UnitBench<Vtpz_rdo_tb, RdoBench> {
   void plan_loop_units(int ctu);
   void plan_loop_chain(int ctu);
   void plan_shared_cache(int ctu);
+  void plan_out_of_order(int ctu);
+  void plan_chain_mix(int ctu);
+  void plan_loop_slots(int ctu);
+  void plan_trial(int ctu, int lane, int first_slot, int x4, int y4, int left_lane, int left_slot);
   void split_region(int ctu, int lane, bool buf, int comp, int x4, int y4, int log2_size, std::vector<int>& leaves);
 
   bool phase(int stop_after_jobs);
@@ -345,6 +371,8 @@ class RdoBench : public UnitBench<Vtpz_rdo_tb, RdoBench> {
   void measure();
   void measure_loop();
   void measure_overlap();
+  void measure_out_of_order();
+  void measure_loop_slots();
 
   LanePorts lanes_[2];
   const TestSpec* spec_ = nullptr;
@@ -556,18 +584,26 @@ void RdoBench::add_commit(int lane, bool buf, int comp, int x4, int y4, int log2
   commits_.push_back(commit);
 }
 
-// A loop job takes the next slot of its lane that holds no pinned job, once every job and commit reading the
-// slot's last job is through
-void RdoBench::claim_slot(int index) {
+// A loop job takes the given slot or the next slot of its lane that holds no pinned job, once every job reading
+// the slot's last job has returned and every commit of it is done
+void RdoBench::claim_slot(int index, int slot) {
   Job& job = jobs_[index];
   const int lane = job.lane;
-  int slot = next_slot_[lane];
-  while (std::find(pinned_.begin(), pinned_.end(), slot_job_[lane][slot]) != pinned_.end())
-    slot = (slot + 1) % kLoopSlots;
-  next_slot_[lane] = (slot + 1) % kLoopSlots;
+  const auto pinned = [&](int s) {
+    return std::find(pinned_.begin(), pinned_.end(), slot_job_[lane][s]) != pinned_.end();
+  };
+  if (slot < 0) {
+    slot = next_slot_[lane];
+    while (pinned(slot)) slot = (slot + 1) % kLoopSlots;
+    next_slot_[lane] = (slot + 1) % kLoopSlots;
+  } else if (pinned(slot)) {
+    std::printf("testbench plan error: job %d claims slot %d of lane %d, which is pinned\n", index, slot, lane);
+    std::exit(2);
+  }
   job.loop = true;
   job.loop_slot = slot;
-  job.wait_taken.insert(job.wait_taken.end(), slot_readers_[lane][slot].begin(), slot_readers_[lane][slot].end());
+  job.wait_returned.insert(job.wait_returned.end(), slot_readers_[lane][slot].begin(),
+                           slot_readers_[lane][slot].end());
   job.wait_commits.insert(job.wait_commits.end(), slot_commits_[lane][slot].begin(), slot_commits_[lane][slot].end());
   slot_job_[lane][slot] = index;
   slot_readers_[lane][slot].clear();
@@ -610,6 +646,24 @@ void RdoBench::resolve_references(Job& job, bool returned) {
   if (refs == job.lane_refs) return;
   job.lane_refs = refs;
   expect(job, picture, ctu, tables_[picture.bank]);
+}
+
+// A job waits for the last planned commit of its lane that copies any of its words, so that every job's words
+// reach the final store before they are overwritten
+void RdoBench::protect_commits(int index) {
+  const Job& job = jobs_[index];
+  for (auto it = lane_commits_[job.lane].rbegin(); it != lane_commits_[job.lane].rend(); ++it) {
+    const Commit& commit = commits_[*it];
+    if (commit.from_loop || commit.buf != job.buf) continue;
+    Job region;
+    region.comp = commit.comp;
+    region.x4 = commit.x4;
+    region.y4 = commit.y4;
+    region.log2_size = commit.log2_size;
+    if (!shares_words(job, region)) continue;
+    jobs_[index].wait_commits.push_back(*it);
+    return;
+  }
 }
 
 void RdoBench::add_loop_commit(int source, bool half, int comp, int x4, int y4) {
@@ -687,18 +741,23 @@ void RdoBench::plan_tiles(int ctu) {
   }
 }
 
-// Chain jobs on both lanes, each waiting for the result of the one before it and offered a few cycles after a
-// background block, so the block is still in the lane
+// Chain jobs on both lanes, each waiting for the result of the one before it and offered a few cycles after the
+// last of its background blocks, so the blocks are still in the lane
 void RdoBench::plan_latency(int ctu) {
-  const int chain_log2 = spec_->chain_log2, background_log2 = spec_->background_log2;
+  const int chain_log2 = spec_->chain_log2;
+  std::vector<int> queued = spec_->queued_log2;
+  if (queued.empty()) queued.push_back(spec_->background_log2);
   for (int lane = 0; lane < 2; ++lane) {
     int previous = -1;
     for (int n = 0; n < 12; ++n) {
-      const int bg_units = 64 >> background_log2;
-      const int background =
-          add_job(ctu, lane, 0, int(rng_() % bg_units) << (background_log2 - 2),
-                  int(rng_() % bg_units) << (background_log2 - 2), background_log2, int(rng_() % 35), false, false);
-      jobs_[background].after = previous;
+      int background = -1, background_log2 = 2;
+      for (int log2_size : queued) {
+        const int bg_units = 64 >> log2_size;
+        background = add_job(ctu, lane, 0, int(rng_() % bg_units) << (log2_size - 2),
+                             int(rng_() % bg_units) << (log2_size - 2), log2_size, int(rng_() % 35), false, false);
+        jobs_[background].after = previous;
+        background_log2 = log2_size;
+      }
       const int units = 64 >> chain_log2;
       const int job = add_job(ctu, lane, 0, int(rng_() % units) << (chain_log2 - 2),
                               int(rng_() % units) << (chain_log2 - 2), chain_log2, int(rng_() % 35), true, true);
@@ -854,6 +913,14 @@ void RdoBench::plan_loop_chain(int ctu_index) {
       add_job(ctu_index, (pu / 4) & 1, tpz::kLuma, int(rng_() % units) << (log2_size - 2),
               int(rng_() % units) << (log2_size - 2), log2_size, int(rng_() % 35), false, rng_() & 1);
     }
+
+    // Chain blocks that the lane reads out ahead of the background ones
+    if (spec_->loop_beside_chains && pu % 4 != 1) {
+      const int log2_size = 3 + pu % 3;
+      const int units = 64 >> log2_size;
+      add_job(ctu_index, (pu / 2) & 1, tpz::kLuma, int(rng_() % units) << (log2_size - 2),
+              int(rng_() % units) << (log2_size - 2), log2_size, int(rng_() % 35), pu % 4 != 3, rng_() & 1);
+    }
   }
 }
 
@@ -875,6 +942,189 @@ void RdoBench::plan_shared_cache(int ctu) {
       if (int(rng_() % 100) < spec_->commit_percent)
         add_commit(lane, jobs_[job].buf, comp, x4, y4, log2_size, rng_() & 1, {job});
     }
+  }
+}
+
+// Every pairing of a background block and a chain block on both lanes. The chain job is offered a few cycles
+// after its background block is taken, and both are committed. A background block is committed after the next
+// chain block, so the chain commit can run while the background block is still in the lane. Its words must then
+// stay clear of the next background block.
+void RdoBench::plan_out_of_order(int ctu) {
+  auto position = [&](int comp, int log2_size) {
+    const int units = (comp == tpz::kLuma ? 64 : 32) >> log2_size;
+    return int(rng_() % uint64_t(units)) << (log2_size - 2);
+  };
+  auto commit_job = [&](int index) {
+    const Job& job = jobs_[index];
+    add_commit(job.lane, job.buf, job.comp, job.x4, job.y4, job.log2_size, rng_() & 1, {index});
+  };
+  for (int lane = 0; lane < 2; ++lane) {
+    const bool chain_buf = (lane + ctu) & 1;
+    int previous = -1, previous_background = -1;
+    for (int background_log2 = 2; background_log2 <= 5; ++background_log2) {
+      for (int chain_log2 = 2; chain_log2 <= 5; ++chain_log2) {
+        Job region;
+        region.log2_size = background_log2;
+        do {
+          region.comp = int(rng_() % 3);
+          region.x4 = position(region.comp, background_log2);
+          region.y4 = position(region.comp, background_log2);
+        } while (previous_background >= 0 && shares_words(region, jobs_[previous_background]));
+        const int background = add_job(ctu, lane, region.comp, region.x4, region.y4, background_log2,
+                                       int(rng_() % 35), false, !chain_buf);
+        jobs_[background].after = previous;
+        protect_commits(background);
+
+        const int cx4 = position(tpz::kLuma, chain_log2), cy4 = position(tpz::kLuma, chain_log2);
+        const int chain = add_job(ctu, lane, tpz::kLuma, cx4, cy4, chain_log2, int(rng_() % 35), true, chain_buf);
+        Job& job = jobs_[chain];
+        job.after = previous;
+        job.delay = int(rng_() % 3);
+        job.after_taken = background;
+        job.taken_delay = 1 + int(rng_() % std::min(beats(background_log2), 24));
+        protect_commits(chain);
+
+        commit_job(chain);
+        if (previous_background >= 0) commit_job(previous_background);
+        previous = chain;
+        previous_background = background;
+      }
+    }
+    commit_job(previous_background);
+  }
+}
+
+// Runs of chain jobs behind background blocks of any size and component, with 4x4 loop jobs between them. A
+// chain job waits for the result of the chain job before it on its lane, as the next block of a hypothesis does.
+void RdoBench::plan_chain_mix(int ctu) {
+  constexpr int kChainSizes[] = {2, 3, 3, 3, 4, 4, 5};
+  constexpr int kBackgroundSizes[] = {2, 3, 4, 4, 5, 5};
+  int last_chain[2] = {-1, -1};
+  int last_loop = -1;
+  for (int n = 0; n < spec_->random_jobs; ++n) {
+    const int lane = int(rng_() & 1);
+    const int pick = int(rng_() % 100);
+    int comp = int(rng_() % 4);
+    comp = comp == 3 ? 0 : comp;
+
+    // Loop job, sometimes splicing its left unit from the loop job before it
+    if (pick >= spec_->chain_percent && pick < spec_->chain_percent + 15) {
+      const int index = add_job(ctu, lane, comp, int(rng_() % (comp ? 8 : 16)), int(rng_() % (comp ? 8 : 16)), 2,
+                                int(rng_() % 35), true, false);
+      if (comp == tpz::kLuma && last_loop >= 0 && jobs_[last_loop].comp == tpz::kLuma && (rng_() & 1)) {
+        add_splice(index, 1, last_loop);
+        resolve_references(jobs_[index], false);
+      }
+      claim_slot(index);
+      if (rng_() & 1) add_loop_commit(index, rng_() & 1, comp, jobs_[index].x4, jobs_[index].y4);
+      last_loop = index;
+      continue;
+    }
+
+    const bool chain = pick < spec_->chain_percent;
+    if (chain) comp = tpz::kLuma;
+    const int log2_size = chain ? kChainSizes[rng_() % 7] : kBackgroundSizes[rng_() % 6];
+    const int units = (comp == tpz::kLuma ? 64 : 32) >> log2_size;
+    const int x4 = int(rng_() % uint64_t(units)) << (log2_size - 2);
+    const int y4 = int(rng_() % uint64_t(units)) << (log2_size - 2);
+    const int index = add_job(ctu, lane, comp, x4, y4, log2_size, int(rng_() % 35), chain, rng_() & 1);
+    if (chain) {
+      jobs_[index].after = last_chain[lane];
+      jobs_[index].delay = int(rng_() % 3);
+      last_chain[lane] = index;
+    }
+    protect_commits(index);
+    if (int(rng_() % 100) < spec_->commit_percent)
+      add_commit(lane, jobs_[index].buf, comp, x4, y4, log2_size, rng_() & 1, {index});
+  }
+}
+
+// Four 4x4 loop jobs of an 8x8 block in slots first_slot to first_slot + 3, each splicing the sub-blocks
+// before it in z-order and, when left_slot is set, the right sub-blocks of the group to its left
+void RdoBench::plan_trial(int ctu, int lane, int first_slot, int x4, int y4, int left_lane, int left_slot) {
+  constexpr int kUnitDx[kLoopUnits] = {-1, -1, -1, 0, 1};
+  constexpr int kUnitDy[kLoopUnits] = {1, 0, -1, -1, -1};
+  constexpr int kUnitStart[kLoopUnits + 1] = {0, 4, 8, 9, 13, 17};
+  const int max_value = spec_->pictures[ctus_[ctu].picture].max_value();
+  std::array<int, 4> group{};
+  for (int b = 0; b < 4; ++b) {
+    const int bx = b & 1, by = b >> 1;
+    const int index = add_job(ctu, lane, tpz::kLuma, x4 + bx, y4 + by, 2, int(rng_() % 35), true, false);
+    Job& job = jobs_[index];
+    job.avail = 0;
+    for (int unit = 0; unit < kLoopUnits; ++unit) {
+      const int nx = bx + kUnitDx[unit], ny = by + kUnitDy[unit];
+      const bool inside = nx >= 0 && nx < 2 && ny >= 0 && ny < 2;
+      const bool coded = inside && nx + 2 * ny < b;
+      const bool from_left = !inside && nx < 0 && ny >= 0 && ny < 2 && left_slot >= 0;
+      const bool available = coded || from_left || (!inside && ny < 0) || (!inside && nx < 0 && ny < 2);
+      if (available) job.avail |= 1 << unit;
+      if (coded || from_left || !available)
+        for (int k = kUnitStart[unit]; k < kUnitStart[unit + 1]; ++k)
+          jobs_[index].refs[k] = int(rng_() % uint64_t(max_value + 1));
+      if (coded) add_splice(index, unit, group[nx + 2 * ny]);
+      if (from_left) add_splice(index, unit, slot_job_[left_lane][left_slot + 1 + 2 * ny]);
+    }
+    resolve_references(jobs_[index], false);
+    claim_slot(index, first_slot + b);
+    group[b] = index;
+  }
+  for (int b = 0; b < 4; ++b)
+    add_loop_commit(group[b], (ctu + b) & 1, tpz::kLuma, jobs_[group[b]].x4, jobs_[group[b]].y4);
+}
+
+// Loop jobs in all 16 slots of both lanes at once, so slots s and s + 8 hold different blocks. Jobs on either lane
+// then splice from the upper slots, every slot is committed, and two rounds of split trial groups reuse slots
+// 8 to 15.
+void RdoBench::plan_loop_slots(int ctu) {
+  const int max_value = spec_->pictures[ctus_[ctu].picture].max_value();
+  constexpr int kUnitStart[kLoopUnits + 1] = {0, 4, 8, 9, 13, 17};
+  std::array<std::array<int, kLoopSlots>, 2> sources{};
+  for (int slot = 0; slot < kLoopSlots; ++slot) {
+    for (int lane = 0; lane < 2; ++lane) {
+      const int comp = slot % 8 == 7 ? 1 + lane : tpz::kLuma;
+      const int extent = comp == tpz::kLuma ? 16 : 8;
+      const int index = add_job(ctu, lane, comp, int(rng_() % uint64_t(extent)), int(rng_() % uint64_t(extent)), 2,
+                                int(rng_() % 35), rng_() & 1, false);
+      claim_slot(index, slot);
+      sources[lane][slot] = index;
+    }
+  }
+
+  // Splices from the upper slots, with the lower twin of the same slot on some other unit
+  for (int n = 0; n < 32; ++n) {
+    const int lane = n & 1;
+    const int index = add_job(ctu, lane, tpz::kLuma, int(rng_() % 16), int(rng_() % 16), 2, int(rng_() % 35),
+                              rng_() & 1, rng_() & 1);
+    const int high = 8 + (n / 2) % 7;
+    const int unit = (n / 2) % kLoopUnits;
+    add_splice(index, unit, sources[(n >> 2) & 1][high]);
+    const int twin_unit = (unit + 1 + int(rng_() % 4)) % kLoopUnits;
+    add_splice(index, twin_unit, sources[rng_() & 1][high - 8]);
+    Job& job = jobs_[index];
+    job.avail = rng_() % 100 < 50 ? 0x1f : int(rng_() % 32);
+    for (int u = 0; u < kLoopUnits; ++u) {
+      if (!job.splice[u].take && ((job.avail >> u) & 1)) continue;
+      for (int k = kUnitStart[u]; k < kUnitStart[u + 1]; ++k) job.refs[k] = int(rng_() % uint64_t(max_value + 1));
+    }
+    resolve_references(job, false);
+    if (rng_() % 100 < 40) add_commit(lane, job.buf, tpz::kLuma, job.x4, job.y4, 2, rng_() & 1, {index});
+  }
+
+  // Every slot to the final store, the upper ones first
+  for (int step = 0; step < kLoopSlots; ++step) {
+    const int slot = (step + 8) % kLoopSlots;
+    for (int lane = 0; lane < 2; ++lane) {
+      const Job& source = jobs_[sources[lane][slot]];
+      add_loop_commit(source.index, (slot + lane) & 1, source.comp, source.x4, source.y4);
+    }
+  }
+
+  // Split trial groups on lane 1 in slots 8 to 11 beside groups on lane 0 in slots 12 to 15 to their right
+  for (int round = 0; round < 2; ++round) {
+    const int x4 = 2 * int(rng_() % 7), y4 = 2 * int(rng_() % 8);
+    plan_trial(ctu, 1, 8, x4, y4, -1, -1);
+    plan_trial(ctu, 0, 12, x4 + 2, y4, 1, 8);
   }
 }
 
@@ -909,6 +1159,9 @@ void RdoBench::plan(const TestSpec& spec) {
       case Pattern::kLoopUnits: plan_loop_units(index); break;
       case Pattern::kLoopChain: plan_loop_chain(index); break;
       case Pattern::kSharedCache: plan_shared_cache(index); break;
+      case Pattern::kOutOfOrder: plan_out_of_order(index); break;
+      case Pattern::kChainMix: plan_chain_mix(index); break;
+      case Pattern::kLoopSlots: plan_loop_slots(index); break;
     }
   }
 }
@@ -964,9 +1217,18 @@ bool RdoBench::job_blocked(const Job& job) const {
   }
   for (int index : job.wait_taken)
     if (!jobs_[index].accepted) return true;
+  for (int index : job.wait_returned)
+    if (!jobs_[index].delivered) return true;
   for (int index : job.wait_commits)
     if (!commits_[index].done) return true;
   if (job.loop) return false;
+
+  // A chain job may overtake a background block, so their scratch writes could then land in either order. We
+  // keep jobs of the two kinds off each other's words while both are in flight, as the tree does.
+  for (const auto& entry : inflight_[job.lane]) {
+    const Job& other = jobs_[entry.second];
+    if (!other.loop && other.chain != job.chain && other.buf == job.buf && shares_words(job, other)) return true;
+  }
   std::vector<int> open(open_commits_[job.lane].begin(), open_commits_[job.lane].end());
   if (offering_commit_[job.lane] >= 0) open.push_back(offering_commit_[job.lane]);
   for (int index : open) {
@@ -1049,7 +1311,7 @@ void RdoBench::present_job(int lane, Job& job) {
   IData splice = 0;
   for (int unit = 0; unit < kLoopUnits; ++unit) {
     const Splice& field = job.splice[unit];
-    splice |= IData((int(field.take) << 4) | (field.lane << 3) | field.slot) << (5 * unit);
+    splice |= IData((int(field.take) << 5) | (field.lane << 4) | field.slot) << (6 * unit);
   }
   *ports.job_splice = splice;
 
@@ -1236,6 +1498,7 @@ void RdoBench::monitor() {
       for (int address : region_addresses(commit.comp, commit.x4, commit.y4, commit.log2_size))
         if (!commit.from_loop) commit.words.push_back(scratch_[lane][commit.buf][address].word);
       commit.written.assign(commit.words.size(), false);
+      commit.take_cycle = cycle_;
       open_commits_[lane].push_back(offering_commit_[lane]);
       offering_commit_[lane] = -1;
       ++commit_head_[lane];
@@ -1487,10 +1750,29 @@ void RdoBench::measure() {
     std::printf("INFO %s: %d of %d chain jobs taken with their background block in flight, %d results out of issue "
                 "order\n", spec.name.c_str(), beside, chains, out_of_order_);
     if (beside == 0) error("no chain job was taken while a background block was in flight");
-    if (spec.background_log2 > spec.chain_log2 && out_of_order_ == 0)
-      error("no chain result overtook a larger background block");
+    if (spec.background_log2 > spec.chain_log2 && out_of_order_ == 0) {
+      const Job* job = nullptr;
+      for (const Job& candidate : jobs_)
+        if (!job && candidate.chain && candidate.after_taken >= 0 && candidate.seen_valid) job = &candidate;
+      if (!job) {
+        error("no chain result overtook a larger background block");
+      } else {
+        const int queued = std::max<int>(1, int(spec.queued_log2.size()));
+        int largest = job->after_taken;
+        for (int k = job->after_taken; k > job->after_taken - queued; --k)
+          if (jobs_[k].log2_size > jobs_[largest].log2_size) largest = k;
+        const Job& background = jobs_[largest];
+        error("no chain result overtook a larger background block, for example %s offered in cycle %llu and "
+              "taken in cycle %llu, %llu cycles after job %d, with results in cycles %llu and %llu (job %d)",
+              describe(*job).c_str(), (unsigned long long)job->offer_cycle, (unsigned long long)job->accept_cycle,
+              (unsigned long long)(job->accept_cycle - background.accept_cycle), background.index,
+              (unsigned long long)job->valid_cycle, (unsigned long long)background.valid_cycle, background.index);
+      }
+    }
   }
   if (spec.pattern == Pattern::kLoopChain) measure_loop();
+  if (spec.pattern == Pattern::kOutOfOrder) measure_out_of_order();
+  if (spec.pattern == Pattern::kLoopSlots) measure_loop_slots();
   if (spec.early_ctu) measure_overlap();
 
   // Issue rate between accepts of one CTU
@@ -1522,16 +1804,43 @@ void RdoBench::measure() {
 
 // The first prediction beat of a 4x4 job is LaneLatency4x4 cycles before its result when the result port was
 // idle the cycle before. A job spliced from the PU before it must start at most 9 cycles after its source when it
-// was offered in time, and the second job of a lane's pair one cycle after the first.
+// was offered in time, or one cycle after the loop job its lane took before it, since they start in that order.
 void RdoBench::measure_loop() {
   const TestSpec& spec = *spec_;
   const uint64_t first_beat = dut_->lane_first_beat, latency = dut_->lane_latency_4x4;
   auto beat = [&](const Job& job) { return job.valid_cycle - latency; };
-  std::map<std::pair<int, int>, int> lane_pair;  // (PU, lane) to the branch A job
-  for (const Job& job : jobs_)
-    if (job.pu >= 0 && job.branch == 0) lane_pair[{job.ctu * 64 + job.pu, job.lane}] = job.index;
+  std::map<int, int> taken_before;  // loop job to the loop job its lane took before it
+  for (int lane = 0; lane < 2; ++lane) {
+    std::vector<std::pair<uint64_t, int>> order;
+    for (const Job& job : jobs_)
+      if (job.loop && job.lane == lane && job.accepted) order.push_back({job.accept_cycle, job.index});
+    std::sort(order.begin(), order.end());
+    for (size_t i = 1; i < order.size(); ++i) taken_before[order[i].second] = order[i - 1].second;
+  }
 
-  int checked = 0, late_offers = 0, unclear = 0;
+  // Prediction beats of the block-path jobs of 8x8 and up, per lane
+  std::vector<std::pair<uint64_t, uint64_t>> predicting[2];
+  for (const Job& job : jobs_) {
+    const uint64_t start = job.accept_cycle + first_beat;
+    if (!job.loop && job.log2_size > 2 && job.accepted)
+      predicting[job.lane].push_back({start, start + uint64_t(beats(job.log2_size))});
+  }
+  auto crowded = [&](uint64_t from, uint64_t to) {
+    for (const auto& a : predicting[0])
+      for (const auto& b : predicting[1])
+        if (std::max({a.first, b.first, from}) < std::min({a.second, b.second, to})) return true;
+    return false;
+  };
+
+  // Loop jobs of a lane taken before cycle t and not yet started in it
+  auto waiting = [&](int lane, uint64_t t) {
+    int count = 0;
+    for (const Job& other : jobs_)
+      count += other.loop && other.lane == lane && other.seen_valid && other.accept_cycle < t && beat(other) - 2 >= t;
+    return count;
+  };
+
+  int checked = 0, late_offers = 0, unclear = 0, both_busy = 0, queue_full = 0;
   int64_t loop_min = INT64_MAX, loop_max = INT64_MIN;
   uint64_t start_min = ~uint64_t(0), start_max = 0;
   for (const Job& job : jobs_) {
@@ -1557,16 +1866,33 @@ void RdoBench::measure_loop() {
       continue;
     }
     uint64_t bound = beat(source) + kLoopPeriod;
-    if (job.branch == 1) {
-      const Job& first = jobs_[lane_pair[{job.ctu * 64 + job.pu, job.lane}]];
+    const auto before = taken_before.find(job.index);
+    if (beat(job) > bound && before != taken_before.end()) {
+      const Job& first = jobs_[before->second];
       if (!first.port_clear) {
         ++unclear;
         continue;
       }
       bound = std::max(bound, beat(first) + 1);
     }
-    ++checked;
     const int64_t loop = int64_t(beat(job)) - int64_t(beat(source));
+    if (beat(job) > bound && crowded(job.accept_cycle, bound)) {
+      ++both_busy;
+      std::printf("INFO %s: job %d first beat %lld cycles after its source with both lanes predicting blocks\n",
+                  spec.name.c_str(), job.index, (long long)loop);
+      continue;
+    }
+
+    // Taken less than two cycles before its source's reconstruction because the lane's two loop queue entries
+    // were held by earlier jobs that started late themselves
+    if (beat(job) > bound && waiting(job.lane, job.accept_cycle - 1) >= 2 &&
+        job.accept_cycle + 2 > beat(source) - 2 + kLoopPeriod) {
+      ++queue_full;
+      std::printf("INFO %s: job %d first beat %lld cycles after its source, taken late behind a full loop queue\n",
+                  spec.name.c_str(), job.index, (long long)loop);
+      continue;
+    }
+    ++checked;
     loop_min = std::min(loop_min, loop);
     loop_max = std::max(loop_max, loop);
     if (beat(job) > bound)
@@ -1574,13 +1900,76 @@ void RdoBench::measure_loop() {
             (long long)loop, source.index, (unsigned long long)(bound - beat(source)));
   }
   std::printf("INFO %s: %d spliced pairs timed, %lld to %lld cycles between first beats, %d offered too late, %d not "
-              "timed because the result port was busy\n", spec.name.c_str(), checked,
-              (long long)(checked ? loop_min : 0), (long long)(checked ? loop_max : 0), late_offers, unclear);
+              "timed because the result port was busy, %d late with both lanes predicting blocks, %d late behind a "
+              "full loop queue\n", spec.name.c_str(), checked, (long long)(checked ? loop_min : 0),
+              (long long)(checked ? loop_max : 0), late_offers, unclear, both_busy, queue_full);
   if (start_max)
     std::printf("INFO %s: 4x4 loop jobs without splices return %llu to %llu cycles after the handshake, LaneFirstBeat "
                 "%llu plus LaneLatency4x4 %llu\n", spec.name.c_str(), (unsigned long long)start_min,
                 (unsigned long long)start_max, (unsigned long long)first_beat, (unsigned long long)latency);
   if (checked == 0) error("no spliced pair could be timed");
+}
+
+// Chain results ahead of their background block for each pair of sizes, which a chain block of 8x8 or more must
+// manage at least once on each lane when the background block is larger
+void RdoBench::measure_out_of_order() {
+  const TestSpec& spec = *spec_;
+  std::map<std::array<int, 3>, std::array<int, 2>> ahead;  // (lane, background, chain) to {ahead, pairs}
+  std::map<std::array<int, 3>, int> example;
+  int committed_early = 0, chain_commits = 0;
+  for (const Job& job : jobs_) {
+    if (!job.chain || job.after_taken < 0 || !job.seen_valid) continue;
+    const Job& background = jobs_[job.after_taken];
+    example[{job.lane, background.log2_size, job.log2_size}] = job.index;
+    std::array<int, 2>& count = ahead[{job.lane, background.log2_size, job.log2_size}];
+    count[0] += job.valid_cycle < background.valid_cycle;
+    ++count[1];
+    for (const Commit& commit : commits_) {
+      if (commit.prereqs.size() != 1 || commit.prereqs[0] != job.index || !commit.done) continue;
+      ++chain_commits;
+      committed_early += commit.take_cycle < background.deliver_cycle;
+    }
+  }
+
+  for (int lane = 0; lane < 2; ++lane) {
+    std::string line;
+    for (const auto& entry : ahead) {
+      const auto& [key, count] = entry;
+      if (key[0] != lane) continue;
+      const int background = 1 << key[1], chain = 1 << key[2];
+      line += " " + std::to_string(chain) + "/" + std::to_string(background) + ":" + std::to_string(count[0]) + "/" +
+              std::to_string(count[1]);
+      if (key[2] >= 3 && key[1] > key[2] && count[0] == 0) {
+        const Job& job = jobs_[example[key]];
+        const Job& block = jobs_[job.after_taken];
+        error("lane %d: no chain %dx%d result came ahead of its background %dx%d block in %d pairs, for example "
+              "job %d taken in cycle %llu and job %d in cycle %llu, results in cycles %llu and %llu", lane, chain,
+              chain, background, background, count[1], block.index, (unsigned long long)block.accept_cycle,
+              job.index, (unsigned long long)job.accept_cycle, (unsigned long long)block.valid_cycle,
+              (unsigned long long)job.valid_cycle);
+      }
+    }
+    std::printf("INFO %s: lane %d chain results ahead of their background block (chain/background:ahead/pairs)%s\n",
+                spec.name.c_str(), lane, line.c_str());
+  }
+  std::printf("INFO %s: %d of %d chain commits taken before the background block's result\n", spec.name.c_str(),
+              committed_early, chain_commits);
+}
+
+// Splices and commits that named slots 8 to 15 and were checked
+void RdoBench::measure_loop_slots() {
+  int splices = 0, commits = 0, cross = 0;
+  for (const Job& job : jobs_) {
+    if (!job.delivered) continue;
+    for (const Splice& unit : job.splice) {
+      splices += unit.take && unit.slot >= 8;
+      cross += unit.take && unit.slot >= 8 && unit.lane != job.lane;
+    }
+  }
+  for (const Commit& commit : commits_) commits += commit.done && commit.from_loop && commit.loop_slot >= 8;
+  std::printf("INFO %s: %d spliced units from slots 8 to 15, %d of them from the other lane, %d commits from those "
+              "slots\n", spec_->name.c_str(), splices, cross, commits);
+  if (splices == 0 || cross == 0 || commits == 0) error("slots 8 to 15 were not all used");
 }
 
 // Jobs of the CTU before taken while the fill of the next one ran, from its start to the slot return
@@ -1815,6 +2204,85 @@ std::vector<TestSpec> test_list() {
   spec.background_log2 = 5;
   tests.push_back(spec);
 
+  // Two background blocks taken ahead of each chain job
+  spec.name = "latency_8x8_behind_two_32x32";
+  spec.seed = 46;
+  spec.chain_log2 = 3;
+  spec.background_log2 = 5;
+  spec.queued_log2 = {5, 5};
+  tests.push_back(spec);
+
+  spec.name = "latency_16x16_behind_two_32x32";
+  spec.seed = 47;
+  spec.chain_log2 = 4;
+  tests.push_back(spec);
+
+  spec.name = "latency_32x32_behind_two_32x32";
+  spec.seed = 48;
+  spec.chain_log2 = 5;
+  tests.push_back(spec);
+
+  spec.name = "latency_8x8_behind_two_16x16";
+  spec.seed = 49;
+  spec.chain_log2 = 3;
+  spec.background_log2 = 4;
+  spec.queued_log2 = {4, 4};
+  tests.push_back(spec);
+
+  spec.name = "latency_32x32_behind_two_8x8";
+  spec.seed = 60;
+  spec.chain_log2 = 5;
+  spec.background_log2 = 3;
+  spec.queued_log2 = {3, 3};
+  tests.push_back(spec);
+
+  spec.name = "latency_16x16_behind_32x32_and_8x8";
+  spec.seed = 61;
+  spec.chain_log2 = 4;
+  spec.background_log2 = 5;
+  spec.queued_log2 = {5, 3};
+  tests.push_back(spec);
+
+  // Chain results ahead of background blocks, matched by ID and committed
+  spec = TestSpec();
+  spec.name = "out_of_order_bd8";
+  spec.seed = 62;
+  spec.pictures = {p8, p8_strong};
+  spec.qps = {22, 37};
+  spec.contents = {C::kRandom, C::kSmooth};
+  spec.ctus = 2;
+  spec.pattern = Pattern::kOutOfOrder;
+  tests.push_back(spec);
+
+  spec.name = "out_of_order_bd10_stall";
+  spec.seed = 63;
+  spec.pictures = {p10, p10_offsets};
+  spec.qps = {0, 51};
+  spec.contents = {C::kNoise, C::kRamp};
+  spec.stall_percent = 40;
+  tests.push_back(spec);
+
+  spec = TestSpec();
+  spec.name = "chain_mix_stall";
+  spec.seed = 64;
+  spec.pictures = {p8, p10_offsets, p10, p8_small};
+  spec.qps = {0, 22, 37, 51};
+  spec.contents = {C::kRandom, C::kSmooth, C::kExtreme, C::kNoise};
+  spec.ctus = 4;
+  spec.pattern = Pattern::kChainMix;
+  spec.random_jobs = 80;
+  spec.chain_percent = 45;
+  spec.commit_percent = 60;
+  spec.max_gap = 2;
+  spec.stall_percent = 30;
+  tests.push_back(spec);
+
+  spec.name = "chain_mix_heavy_stall";
+  spec.seed = 65;
+  spec.max_gap = 0;
+  spec.stall_percent = 70;
+  tests.push_back(spec);
+
   // Issue rate, 16 samples a cycle
   spec = TestSpec();
   spec.name = "rate_4x4";
@@ -1876,6 +2344,36 @@ std::vector<TestSpec> test_list() {
   spec.loop_noise = true;
   tests.push_back(spec);
 
+  spec.name = "loop_chain_beside_chain_blocks";
+  spec.seed = 66;
+  spec.loop_beside_chains = true;
+  tests.push_back(spec);
+
+  spec.name = "loop_chain_beside_chain_blocks_2";
+  spec.seed = 66 + (2 << 16);
+  tests.push_back(spec);
+
+  // Loop slots 8 to 15
+  spec = TestSpec();
+  spec.name = "loop_slots_high_bd8";
+  spec.seed = 67;
+  spec.pictures = {p8, p8_offsets};
+  spec.qps = {22, 37};
+  spec.contents = {C::kRandom, C::kSmooth};
+  spec.ctus = 2;
+  spec.pattern = Pattern::kLoopSlots;
+  spec.loop_noise = true;
+  spec.stall_percent = 20;
+  tests.push_back(spec);
+
+  spec.name = "loop_slots_high_bd10";
+  spec.seed = 68;
+  spec.pictures = {p10, p10_small};
+  spec.qps = {0, 51};
+  spec.contents = {C::kNoise, C::kRamp};
+  spec.stall_percent = 0;
+  tests.push_back(spec);
+
   // Both lanes on one cache half while the other fills
   spec = TestSpec();
   spec.name = "shared_cache";
@@ -1906,4 +2404,13 @@ std::vector<TestSpec> test_list() {
 
 }  // namespace
 
-int main(int argc, char** argv) { return run_tests<RdoBench>(argc, argv, test_list()); }
+// --seed N moves every test to another seed, for sweeps beyond the listed ones
+int main(int argc, char** argv) {
+  std::vector<TestSpec> tests = test_list();
+  for (int i = 1; i + 1 < argc; ++i) {
+    if (std::string(argv[i]) != "--seed") continue;
+    const uint64_t offset = std::strtoull(argv[i + 1], nullptr, 0);
+    for (TestSpec& spec : tests) spec.seed += offset << 16;
+  }
+  return run_tests<RdoBench>(argc, argv, tests);
+}

@@ -39,13 +39,16 @@ bind tpz_tree tpz_tree_chk #(
     .cur_half        (cur_half),
     .rdo_sent        (rdo_sent),
     .ctu_start       (start),
-    .staged_count    (u_lanes.staged_count),
-    .gather_valid    (u_lanes.gather_valid),
-    .stage_move      (u_lanes.stage_move),
+    .pool_overflow   (u_lanes.gather_to_pool && u_lanes.pool_alloc == '0),
     .map_edge_valid  (edge_valid),
     .map_edge_comp   (edge_comp),
     .map_copy_valid  (copy_valid),
     .map_copy_comp   (copy_comp),
     .map_ref_valid   (ref_valid),
-    .map_ref_comp    (ref_req.comp)
+    .map_ref_comp    (ref_req.comp),
+    .ref_req         (ref_req),
+    .ref_id          (u_lanes.free_id),
+    .ref_double      (u_lanes.req_double),
+    .issue           (u_lanes.issue),
+    .issue_id        (u_lanes.issue_id)
 );

@@ -1,4 +1,4 @@
-// Assertions on tpz_tree: handshakes, job IDs, commits, half ownership, nominal count
+// Assertions on tpz_tree: handshakes, job IDs, dependent issue, commits, half ownership, nominal count
 // The checker looks at a few fields of wide buses and ignores the rest
 /* verilator lint_off UNUSEDSIGNAL */
 module tpz_tree_chk
@@ -49,15 +49,20 @@ module tpz_tree_chk
     input logic         cur_half,
     input logic         rdo_sent,
     input logic         ctu_start,
-    input logic  [ 1:0] staged_count,
-    input logic         gather_valid,
-    input logic         stage_move,
+    input logic         pool_overflow,
     input logic         map_edge_valid,
     input comp_e        map_edge_comp,
     input logic         map_copy_valid,
     input comp_e        map_copy_comp,
     input logic         map_ref_valid,
-    input comp_e        map_ref_comp
+    input comp_e        map_ref_comp,
+
+    // Requests into the flight table and jobs into the lane registers
+    input tpz_tree_pkg::req_t       ref_req,
+    input logic               [3:0] ref_id,
+    input logic                     ref_double,
+    input logic                     issue,
+    input logic               [3:0] issue_id
 );
 
   // Handshakes
@@ -103,13 +108,11 @@ module tpz_tree_chk
         && !(result_valid[1-l] && result_ready[1-l])));
   end
 
-  // Request queue: gathered samples are read once, so the queue must have room.
+  // Request pool: gathered samples are read once, so the pool must have room.
   // An edge write or a reference request may meet a map copy only in another
   // component, because they share the banks' ports.
-  a_staged_room :
-  assert property (!(gather_valid && staged_count == 2'd2 && !stage_move));
-  a_staged_count :
-  assert property (staged_count != 2'd3);
+  a_pool_room :
+  assert property (!pool_overflow);
   a_map_write_alone :
   assert property (!(map_edge_valid && map_copy_valid && map_edge_comp == map_copy_comp));
   a_map_read_alone :
@@ -218,6 +221,227 @@ module tpz_tree_chk
     assert property (!(out_valid && !$past(
         out_valid
     ) && out_info.nominal != '1 && real_cycles > 32'(out_info.nominal)));
+  end
+
+  // Dependent issue. A table of pending edge writes names, for every accepted
+  // request, the jobs in flight that write its reference units. Those jobs
+  // must be back before the request goes to its lane, and the request must go
+  // in the cycle after the last of them unless its lane port is held or
+  // another job goes in that cycle.
+  localparam int unsigned Ids = 16;
+  localparam int unsigned SlotMaps = 4;
+
+  typedef struct packed {
+    logic valid;
+    logic [3:0] id;
+    logic [31:0] generation;
+  } writer_t;
+
+  // By map, component, field (bottom row, right column), unit row and column
+  writer_t writer[SlotMaps][3][2][16][16];
+  logic [Ids-1:0] outstanding;
+  logic [Ids-1:0] queued;
+  logic [Ids-1:0][31:0] generation;
+  logic [Ids-1:0][Ids-1:0] depends;
+  logic [Ids-1:0] waited;
+  logic [Ids-1:0] lane_of;
+  logic [Ids-1:0][31:0] accepted_at;
+  logic [Ids-1:0][31:0] last_return;
+  logic [31:0] now;
+  logic [NumLanes-1:0] port_free;
+
+  assign port_free = ~job_valid | job_ready;
+
+  function automatic int source_map(input tpz_tree_pkg::req_t r, input int x, input int y);
+    int cu_x;
+    int cu_y;
+    int cu_units;
+    int trial_units;
+    cu_x = int'(r.cu_x4);
+    cu_y = int'(r.cu_y4);
+    cu_units = 1 << (int'(r.cu_log2) - 2);
+    trial_units = 1 << (int'(r.trial_log2) - 2);
+    if (r.comp != CompY) begin
+      cu_x = cu_x / 2;
+      cu_y = cu_y / 2;
+      cu_units = cu_units / 2;
+    end
+    if (r.trial && r.comp == CompY && x >= int'(r.trial_x4) && x < int'(r.trial_x4) + trial_units
+        && y >= int'(r.trial_y4) && y < int'(r.trial_y4) + trial_units) begin
+      return int'(r.trial_src);
+    end
+    if (x >= cu_x && x < cu_x + cu_units && y >= cu_y && y < cu_y + cu_units) return int'(r.src);
+    return SlotMaps;
+  endfunction
+
+  function automatic logic pending(input writer_t w, input logic [Ids-1:0] open,
+                                   input logic [Ids-1:0][31:0] current);
+    return w.valid && open[w.id] && current[w.id] == w.generation;
+  endfunction
+
+  logic [Ids-1:0] ref_depends;
+
+  always_comb begin
+    int c;
+    int side;
+    int plane;
+    int x4;
+    int y4;
+    logic [LoopUnits-1:0] spliced;
+    writer_t w;
+    w = '0;
+    c = int'(ref_req.comp);
+    side = 2 << (int'(ref_req.log2) - 2);
+    plane = c == 0 ? 16 : 8;
+    x4 = int'(ref_req.x4);
+    y4 = int'(ref_req.y4);
+    for (int u = 0; u < LoopUnits; u++) begin
+      spliced[u] = ref_req.loop && ref_req.comp == CompY && ref_req.splice[u].take;
+    end
+    ref_depends = '0;
+    for (int j = 0; j < side; j++) begin
+      int   m;
+      logic skip;
+      skip = j == 0 && spliced[1] || j == 1 && spliced[0];
+      m = source_map(ref_req, x4 - 1, y4 + j);
+      if (x4 > 0 && y4 + j < plane && m < SlotMaps && !skip) begin
+        w = writer[m][c][1][y4+j][x4-1];
+        if (pending(w, outstanding, generation)) ref_depends[w.id] = 1'b1;
+      end
+      skip = j == 0 && spliced[3] || j == 1 && spliced[4];
+      m = source_map(ref_req, x4 + j, y4 - 1);
+      if (y4 > 0 && x4 + j < plane && m < SlotMaps && !skip) begin
+        w = writer[m][c][0][y4-1][x4+j];
+        if (pending(w, outstanding, generation)) ref_depends[w.id] = 1'b1;
+      end
+    end
+    if (x4 > 0 && y4 > 0 && !spliced[2] && source_map(ref_req, x4 - 1, y4 - 1) < SlotMaps) begin
+      for (int field = 0; field < 2; field++) begin
+        w = writer[source_map(ref_req, x4-1, y4-1)][c][field][y4-1][x4-1];
+        if (pending(w, outstanding, generation)) ref_depends[w.id] = 1'b1;
+      end
+    end
+  end
+
+  // A dependency is dropped when its result returns, because the ID is
+  // given out again right after
+  logic [Ids-1:0] returning;
+
+  always_comb begin
+    returning = '0;
+    for (int l = 0; l < NumLanes; l++) begin
+      if (result_valid[l] && result_ready[l]) returning[result[l].id[3:0]] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      outstanding <= '0;
+      queued      <= '0;
+      generation  <= '0;
+      depends     <= '0;
+      waited      <= '0;
+      now         <= '0;
+    end else begin
+      now <= now + 32'd1;
+      outstanding <= outstanding & ~returning;
+      for (int f = 0; f < Ids; f++) begin
+        depends[f] <= depends[f] & ~returning;
+        if ((depends[f] & returning) != '0) last_return[f] <= now;
+      end
+      if (issue) queued[issue_id] <= 1'b0;
+      if (map_ref_valid) begin
+        outstanding[ref_id] <= 1'b1;
+        queued[ref_id]      <= 1'b1;
+        generation[ref_id]  <= generation[ref_id] + 32'd1;
+        depends[ref_id]     <= ref_depends & ~returning;
+        waited[ref_id]      <= ref_depends != '0;
+        lane_of[ref_id]     <= ref_req.slot[0];
+        accepted_at[ref_id] <= now;
+        if ((ref_depends & returning) != '0) last_return[ref_id] <= now;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int m = 0; m < SlotMaps; m++) begin
+        for (int c = 0; c < 3; c++) begin
+          for (int field = 0; field < 2; field++) begin
+            for (int y = 0; y < 16; y++) begin
+              for (int x = 0; x < 16; x++) writer[m][c][field][y][x].valid <= 1'b0;
+            end
+          end
+        end
+      end
+    end else if (map_ref_valid && !ref_req.spec) begin
+      int c;
+      int span;
+      int x4;
+      int y4;
+      writer_t w;
+      c = int'(ref_req.comp);
+      span = 1 << (int'(ref_req.log2) - 2);
+      x4 = int'(ref_req.x4);
+      y4 = int'(ref_req.y4);
+      w = '{valid: 1'b1, id: ref_id, generation: generation[ref_id] + 32'd1};
+      for (int k = 0; k < span; k++) begin
+        writer[ref_req.slot][c][0][y4+span-1][x4+k] <= w;
+        writer[ref_req.slot][c][1][y4+k][x4+span-1] <= w;
+      end
+    end
+  end
+
+  // First cycle in which a dependent job may go
+  logic [Ids-1:0] just_ready;
+
+  always_comb begin
+    for (int f = 0; f < Ids; f++) begin
+      just_ready[f] = queued[f] && waited[f] && depends[f] == '0 && last_return[f] == now - 32'd1;
+    end
+  end
+
+  a_issue_after_writers :
+  assert property (!(issue && depends[issue_id] != '0));
+  a_one_writer :
+  assert property (!(map_ref_valid && ref_double));
+
+  for (genvar f = 0; f < Ids; f++) begin : g_issue
+    a_issue_delay :
+    assert property (!(just_ready[f] && !issue && port_free[lane_of[f]]));
+  end
+
+  // Issue figures, printed at the end of the run
+  int dependent_jobs;
+  int delay_max;
+  int free_jobs;
+  int free_fast;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dependent_jobs <= 0;
+      delay_max      <= 0;
+      free_jobs      <= 0;
+      free_fast      <= 0;
+    end else if (issue) begin
+      if (waited[issue_id]) begin
+        dependent_jobs <= dependent_jobs + 1;
+        if (int'(now + 32'd1 - last_return[issue_id]) > delay_max) begin
+          delay_max <= int'(now + 32'd1 - last_return[issue_id]);
+        end
+      end else begin
+        free_jobs <= free_jobs + 1;
+        if (now + 32'd1 - accepted_at[issue_id] == 32'd2) free_fast <= free_fast + 1;
+      end
+    end
+  end
+
+  final begin
+    $display(
+        "tpz_tree_chk: %0d jobs on a free path, %0d of them on the lane port 2 cycles after the request",
+        free_jobs, free_fast);
+    $display("tpz_tree_chk: %0d jobs waited for a result, issue delay at most %0d cycles",
+             dependent_jobs, delay_max);
   end
 
   // Cover points

@@ -306,6 +306,13 @@ module tpz_tree
   logic req_ready;
   logic done_valid;
   done_t done;
+  logic loop_edge_valid;
+  logic loop_edge_lane;
+  logic [LoopSlotW-1:0] loop_edge_slot;
+  logic [MapW-1:0] loop_edge_map;
+  logic [3:0] loop_edge_x4;
+  logic [3:0] loop_edge_y4;
+  logic loop_edge_ready;
   logic copy_valid;
   logic [MapW-1:0] copy_from;
   logic [MapW-1:0] copy_to;
@@ -360,6 +367,13 @@ module tpz_tree
       .req_ready       (req_ready),
       .done_valid      (done_valid),
       .done            (done),
+      .loop_edge_valid (loop_edge_valid),
+      .loop_edge_lane  (loop_edge_lane),
+      .loop_edge_slot  (loop_edge_slot),
+      .loop_edge_map   (loop_edge_map),
+      .loop_edge_x4    (loop_edge_x4),
+      .loop_edge_y4    (loop_edge_y4),
+      .loop_edge_ready (loop_edge_ready),
       .copy_valid      (copy_valid),
       .copy_from       (copy_from),
       .copy_to         (copy_to),
@@ -439,6 +453,13 @@ module tpz_tree
       .commit1         (commit1),
       .done_valid      (done_valid),
       .done            (done),
+      .loop_edge_valid (loop_edge_valid),
+      .loop_edge_lane  (loop_edge_lane),
+      .loop_edge_slot  (loop_edge_slot),
+      .loop_edge_map   (loop_edge_map),
+      .loop_edge_x4    (loop_edge_x4),
+      .loop_edge_y4    (loop_edge_y4),
+      .loop_edge_ready (loop_edge_ready),
       .edge_valid      (edge_valid),
       .edge_map        (edge_map),
       .edge_comp       (edge_comp),

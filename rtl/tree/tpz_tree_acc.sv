@@ -1,5 +1,6 @@
 // Distortion and rate sums per scratch slot, luma 0 to 3 and chroma 4 to 7,
-// with the coded block flags of each slot and the jobs still in flight on it
+// with the coded block flags of each slot and the jobs still in flight on it.
+// Speculative jobs are left out, because the NxN unit keeps their results.
 module tpz_tree_acc
   import tpz_pkg::*;
   import tpz_tree_pkg::*;
@@ -16,8 +17,12 @@ module tpz_tree_acc
     input logic        issue,
     input comp_e       issue_comp,
     input logic  [1:0] issue_slot,
+    input logic        issue_spec,
     input logic        done_valid,
+    // The loop slot fields are for the NxN unit alone
+    /* verilator lint_off UNUSEDSIGNAL */
     input done_t       done,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // A chosen luma split moves its trial flags to slot 0
     input logic       split_copy,
@@ -44,7 +49,7 @@ module tpz_tree_acc
       end
       if (luma_setup) luma_cbf[s] <= '0;
     end
-    if (done_valid) begin
+    if (done_valid && !done.spec) begin
       logic [AccW-1:0] a;
       a = {done.comp != CompY, done.slot};
       acc_dist[a] <= acc_dist[a] + DistW'(done.sse);
@@ -68,8 +73,8 @@ module tpz_tree_acc
       for (int a = 0; a < NumAccs; a++) begin
         logic issued;
         logic returned;
-        issued   = issue && AccW'(a) == {issue_comp != CompY, issue_slot};
-        returned = done_valid && AccW'(a) == {done.comp != CompY, done.slot};
+        issued   = issue && !issue_spec && AccW'(a) == {issue_comp != CompY, issue_slot};
+        returned = done_valid && !done.spec && AccW'(a) == {done.comp != CompY, done.slot};
         acc_pending[a] <= acc_pending[a] + 4'(issued) - 4'(returned);
       end
     end

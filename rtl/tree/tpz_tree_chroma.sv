@@ -106,7 +106,6 @@ module tpz_tree_chroma
     logic [1:0] member;
     member = issue_index[2:1];
     req = '0;
-    req.chain = 1'b1;
     req.cu_x4 = cu_x4;
     req.cu_y4 = cu_y4;
     req.cu_log2 = cu_log2;

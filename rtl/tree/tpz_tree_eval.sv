@@ -1,9 +1,10 @@
 // Unsplit hypotheses of one CU. The 2Nx2N luma runs in tpz_tree_luma, the NxN
-// PUs in tpz_tree_nxn and the chroma of both in tpz_tree_chroma. Where the
-// chroma blocks do not depend on the luma split, the chroma starts with the
-// luma in the first candidate's mode and runs again only if another candidate
-// wins. The NxN chroma starts once PU 0 is decided. When the walk keeps the CU,
-// tpz_tree_fin commits the winner and writes its list.
+// PUs in tpz_tree_nxn beside it and the chroma of both in tpz_tree_chroma.
+// Where the chroma blocks do not depend on the luma split, the chroma starts
+// with the luma in the first candidate's mode and runs again only if another
+// candidate wins. The NxN chroma starts once PU 0 and the 2Nx2N luma are
+// decided. When the walk keeps the CU, tpz_tree_fin commits the winner and
+// writes its list.
 module tpz_tree_eval
   import tpz_pkg::*;
   import tpz_tree_pkg::*;
@@ -48,6 +49,14 @@ module tpz_tree_eval
     input  done_t done,
 
     // Map copies
+    output logic                 loop_edge_valid,
+    output logic                 loop_edge_lane,
+    output logic [LoopSlotW-1:0] loop_edge_slot,
+    output logic [     MapW-1:0] loop_edge_map,
+    output logic [          3:0] loop_edge_x4,
+    output logic [          3:0] loop_edge_y4,
+    input  logic                 loop_edge_ready,
+
     output logic             copy_valid,
     output logic  [MapW-1:0] copy_from,
     output logic  [MapW-1:0] copy_to,
@@ -108,6 +117,9 @@ module tpz_tree_eval
   logic fb;
   logic [1:0] luma_count;
   logic [2:0][ModeW-1:0] luma_cand;
+  // The 2Nx2N luma keeps the MPMs read on entry, because the mode map lookup
+  // moves with the NxN unit's PU from then on
+  logic [2:0][ModeW-1:0] luma_mpm;
   logic [3:0][1:0] nxn_count;
   logic [3:0][2:0][ModeW-1:0] nxn_cand;
 
@@ -137,7 +149,6 @@ module tpz_tree_eval
   logic [ScratchSlots-1:0][1:0][15:0] chroma_cbf;
   logic [ScratchSlots-1:0] luma_clear;
   logic [ScratchSlots-1:0] chroma_clear;
-  logic [ScratchSlots-1:0] nxn_clear;
   logic split_copy;
   logic [1:0] luma_block;
 
@@ -145,11 +156,12 @@ module tpz_tree_eval
       .clk         (clk),
       .rst_n       (rst_n),
       .luma_setup  (state == StLumaSetup),
-      .luma_clear  (luma_clear | nxn_clear | {ScratchSlots{state == StLumaSetup}}),
+      .luma_clear  (luma_clear | {ScratchSlots{state == StLumaSetup}}),
       .chroma_clear(chroma_clear),
       .issue       (req_valid && req_ready),
       .issue_comp  (req.comp),
       .issue_slot  (req.slot),
+      .issue_spec  (req.spec),
       .done_valid  (done_valid),
       .done        (done),
       .split_copy  (split_copy),
@@ -168,6 +180,7 @@ module tpz_tree_eval
   logic luma_finish;
   logic [1:0] luma_win;
   logic [3:0] luma_split;
+  logic luma_split_loop;
   logic [DistW-1:0] luma_dist;
   logic [CostSumW-1:0] luma_rate;
   logic [3:0] split_x4;
@@ -186,11 +199,11 @@ module tpz_tree_eval
       .count      (luma_count),
       .cand       (luma_cand),
       .split_on   (do_split),
-      .mpm        (mpm_list(left_mode, above_mode)),
+      .mpm        (state == StLumaSetup ? mpm_list(left_mode, above_mode) : luma_mpm),
       .req_valid  (luma_valid),
       .req        (luma_req),
       .take       (luma_take),
-      .trial_done (done_valid && done.comp == CompY && done.slot == 2'd3),
+      .trial_done (done_valid && !done.spec && done.comp == CompY && done.slot == 2'd3),
       .acc_dist   (acc_dist[ScratchSlots-1:0]),
       .acc_rate   (acc_rate[ScratchSlots-1:0]),
       .acc_pending(acc_pending[ScratchSlots-1:0]),
@@ -203,61 +216,76 @@ module tpz_tree_eval
       .finish     (luma_finish),
       .win        (luma_win),
       .split      (luma_split),
+      .split_loop (luma_split_loop),
       .win_dist   (luma_dist),
       .win_rate   (luma_rate)
   );
 
-  logic [1:0] slot_a;
-  logic [1:0] slot_b;
+  // The transform split is never tried in a CU with an NxN hypothesis, so
+  // slot 3's luma map is free for the PU winners while the 2Nx2N candidates
+  // use slots 0 to 2.
+  localparam logic [1:0] NxnSlot = 2'd3;
+
   logic nxn_start;
+  logic nxn_done;
   logic pu_valid;
   req_t pu_req;
   logic pu_take;
-  logic nxn_copy;
+  logic nxn_edge_valid;
+  logic nxn_edge_ready;
   logic pu0_done;
   mode_t pu0_mode;
   logic nxn_finish;
   logic [3:0][ModeW-1:0] nxn_mode;
   logic [3:0][1:0] nxn_blk_slot;
+  logic [3:0][LoopSlotW-1:0] nxn_loop_slot;
   logic [3:0] nxn_cbf;
   logic [DistW-1:0] nxn_dist;
   logic [CostSumW-1:0] nxn_rate;
 
   tpz_tree_nxn u_nxn (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .lambda     (lambda),
-      .cost       (cost),
-      .start      (nxn_start),
-      .cu_x4      (cx4),
-      .cu_y4      (cy4),
-      .cu_log2    (clog2),
-      .count      (nxn_count),
-      .cand       (nxn_cand),
-      .slot_a     (slot_a),
-      .slot_b     (slot_b),
-      .pu_x4      (pu_x4),
-      .pu_y4      (pu_y4),
-      .left_mode  (left_mode),
-      .above_mode (above_mode),
-      .req_valid  (pu_valid),
-      .req        (pu_req),
-      .take       (pu_take),
-      .acc_dist   (acc_dist[ScratchSlots-1:0]),
-      .acc_rate   (acc_rate[ScratchSlots-1:0]),
-      .acc_pending(acc_pending[ScratchSlots-1:0]),
-      .luma_cbf   (luma_cbf),
-      .acc_clear  (nxn_clear),
-      .copy_valid (nxn_copy),
-      .pu0_done   (pu0_done),
-      .pu0_mode   (pu0_mode),
-      .finish     (nxn_finish),
-      .mode       (nxn_mode),
-      .blk_slot   (nxn_blk_slot),
-      .cbf        (nxn_cbf),
-      .win_dist   (nxn_dist),
-      .win_rate   (nxn_rate)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .lambda       (lambda),
+      .cost         (cost),
+      .start        (nxn_start),
+      .cu_x4        (cx4),
+      .cu_y4        (cy4),
+      .cu_log2      (clog2),
+      .count        (nxn_count),
+      .cand         (nxn_cand),
+      .map_slot     (NxnSlot),
+      .pu_x4        (pu_x4),
+      .pu_y4        (pu_y4),
+      .left_mode    (left_mode),
+      .above_mode   (above_mode),
+      .req_valid    (pu_valid),
+      .req          (pu_req),
+      .take         (pu_take),
+      .done_valid   (done_valid),
+      .done         (done),
+      .edge_valid   (nxn_edge_valid),
+      .edge_lane    (loop_edge_lane),
+      .edge_slot    (loop_edge_slot),
+      .edge_x4      (loop_edge_x4),
+      .edge_y4      (loop_edge_y4),
+      .edge_ready   (nxn_edge_ready),
+      .pu0_done     (pu0_done),
+      .pu0_mode     (pu0_mode),
+      .finish       (nxn_finish),
+      .mode         (nxn_mode),
+      .blk_slot     (nxn_blk_slot),
+      .blk_loop_slot(nxn_loop_slot),
+      .cbf          (nxn_cbf),
+      .win_dist     (nxn_dist),
+      .win_rate     (nxn_rate)
   );
+
+  // Held PU edges go into the NxN slot's map. They must not meet a luma copy,
+  // and the split copy is the only one that can come while the NxN unit runs.
+  assign loop_edge_valid = nxn_edge_valid && !split_copy;
+  assign loop_edge_map = MapW'(NxnSlot);
+  assign nxn_edge_ready = loop_edge_ready && !split_copy;
 
   // J comparison of the two hypotheses
   logic cmp_start;
@@ -325,11 +353,21 @@ module tpz_tree_eval
   );
 
   // Luma goes first when both have a job
+  // Request order: luma chain jobs, NxN PUs, chroma, then the other luma
+  // candidates. In an 8x8 CU the chroma is the longest path, so it goes ahead
+  // of the luma candidates that nothing waits on.
+  logic luma_first;
+  logic pu_first;
+  logic chroma_first;
+
+  assign luma_first = luma_valid && luma_req.chain;
+  assign pu_first = !luma_first && pu_valid;
+  assign chroma_first = !luma_first && !pu_valid && chroma_valid;
   assign req_valid = luma_valid || pu_valid || chroma_valid;
-  assign req = luma_valid ? luma_req : pu_valid ? pu_req : chroma_req;
-  assign luma_take = luma_valid && req_ready;
-  assign pu_take = !luma_valid && pu_valid && req_ready;
-  assign chroma_take = !luma_valid && !pu_valid && chroma_valid && req_ready;
+  assign req = pu_first ? pu_req : chroma_first ? chroma_req : luma_req;
+  assign luma_take = luma_valid && !pu_first && !chroma_first && req_ready;
+  assign pu_take = pu_first && req_ready;
+  assign chroma_take = chroma_first && req_ready;
 
   // Chroma results are held apart and added once the luma side is done,
   // because either side may finish first
@@ -346,8 +384,8 @@ module tpz_tree_eval
   logic [DistW-1:0] nxn_chroma_dist;
   logic [CostSumW-1:0] nxn_chroma_rate;
 
-  assign nxn_chroma_go = do_nxn && pu0_done && !nxn_chroma_started && chroma_idle && !chroma_go
-      && (!do_2n || chroma_2n_done);
+  assign nxn_chroma_go = do_nxn && (state == StPuRun || state == StPuDone) && pu0_done
+      && !nxn_chroma_started && chroma_idle && !chroma_go && (!do_2n || chroma_2n_done);
 
   // Large blocks are left out because their chroma would hold up the luma
   // candidates in the lanes when it has to run again.
@@ -367,9 +405,19 @@ module tpz_tree_eval
       chroma_2n_started <= 1'b0;
       chroma_2n_redo <= 1'b0;
       chroma_2n_done <= 1'b0;
+      nxn_done <= 1'b0;
     end else begin
       eval_done <= 1'b0;
       chroma_go <= 1'b0;
+
+      if (nxn_start) begin
+        nxn_done <= 1'b0;
+        nxn_chroma_started <= 1'b0;
+        nxn_chroma_done <= 1'b0;
+        hyp_nxn <= '0;
+        hyp_nxn.part_nxn <= 1'b1;
+      end
+
       case (state)
         StIdle: begin
           if (start) state <= has_2n ? StLumaSetup : StPuStart;
@@ -380,6 +428,7 @@ module tpz_tree_eval
           chroma_2n_done <= 1'b0;
           chroma_2n_started <= chroma_2n_early;
           chroma_2n_redo <= 1'b0;
+          luma_mpm <= mpm_list(left_mode, above_mode);
           if (chroma_2n_early) begin
             chroma_luma <= luma_cand[0];
             chroma_split <= '0;
@@ -394,6 +443,10 @@ module tpz_tree_eval
             hyp_2n.part_nxn  <= 1'b0;
             hyp_2n.luma_slot <= luma_win;
             for (int b = 0; b < 4; b++) hyp_2n.blk_slot[b] <= luma_split[b] ? 2'd3 : luma_win;
+            for (int b = 0; b < 4; b++) begin
+              hyp_2n.blk_loop[b] <= luma_split_loop && luma_split[b];
+              hyp_2n.blk_loop_slot[b] <= TrialLoopSlot + LoopSlotW'(b);
+            end
             hyp_2n.split <= luma_split;
             hyp_2n.luma_cbf <= luma_cbf[luma_win];
             hyp_2n.mode <= {4{luma_cand[luma_win]}};
@@ -412,7 +465,7 @@ module tpz_tree_eval
               chroma_2n_redo <= 1'b1;
               chroma_2n_done <= 1'b0;
             end
-            state <= do_nxn ? StPuStart : StChromaRun;
+            state <= do_nxn ? StPuRun : StChromaRun;
           end
         end
         StChromaRun: begin
@@ -427,31 +480,10 @@ module tpz_tree_eval
           end
         end
 
-        // NxN, PU by PU, on the two lowest slots that do not hold the 2Nx2N luma winner
-        StPuStart: begin
-          logic [1:0] first;
-          logic [1:0] second;
-          first  = (do_2n && hyp_2n.luma_slot == 2'd0) ? 2'd1 : 2'd0;
-          second = first + 2'd1;
-          if (do_2n && hyp_2n.luma_slot == second) second = second + 2'd1;
-          slot_a <= first;
-          slot_b <= second;
-          nxn_chroma_started <= 1'b0;
-          nxn_chroma_done <= 1'b0;
-          hyp_nxn <= '0;
-          hyp_nxn.part_nxn <= 1'b1;
-          state <= StPuRun;
-        end
+        // NxN without a 2Nx2N hypothesis
+        StPuStart: state <= StPuRun;
         StPuRun: begin
-          if (nxn_finish) begin
-            hyp_nxn.luma_slot <= slot_a;
-            hyp_nxn.mode <= nxn_mode;
-            hyp_nxn.blk_slot <= nxn_blk_slot;
-            hyp_nxn.luma_cbf <= {12'd0, nxn_cbf};
-            hyp_nxn.distortion <= nxn_dist;
-            hyp_nxn.rate <= nxn_rate;
-            state <= StPuDone;
-          end
+          if (nxn_done) state <= StPuDone;
         end
         StPuDone: begin
           if (nxn_chroma_done) begin
@@ -484,6 +516,19 @@ module tpz_tree_eval
         end
         default: state <= StIdle;
       endcase
+
+      // NxN luma, which may finish before the 2Nx2N luma
+      if (nxn_finish) begin
+        nxn_done <= 1'b1;
+        hyp_nxn.luma_slot <= NxnSlot;
+        hyp_nxn.mode <= nxn_mode;
+        hyp_nxn.blk_slot <= nxn_blk_slot;
+        hyp_nxn.blk_loop <= 4'b1111;
+        hyp_nxn.blk_loop_slot <= nxn_loop_slot;
+        hyp_nxn.luma_cbf <= {12'd0, nxn_cbf};
+        hyp_nxn.distortion <= nxn_dist;
+        hyp_nxn.rate <= nxn_rate;
+      end
 
       // With PU 0 in the 2Nx2N luma mode, the NxN chroma would code the same
       // 4x4 blocks in the same modes, so it takes the 2Nx2N chroma winner.
@@ -536,7 +581,7 @@ module tpz_tree_eval
     end
   end
 
-  assign nxn_start = state == StPuStart;
+  assign nxn_start = do_nxn && (state == StLumaSetup || state == StPuStart);
   assign cmp_start = state == StPuDone && nxn_chroma_done && do_2n;
 
   assign hyp_dist  = final_hyp.distortion;
@@ -549,7 +594,7 @@ module tpz_tree_eval
 
   assign ready = state == StIdle || state == StHold;
 
-  // Finalize of the kept CU, which also carries the map copies of the chains
+  // Finalize of the kept CU, which also carries the split copy of the luma
   tpz_tree_fin u_fin (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -570,11 +615,6 @@ module tpz_tree_eval
       .split_x4        (split_x4),
       .split_y4        (split_y4),
       .split_log2      (split_log2),
-      .nxn_copy        (nxn_copy),
-      .slot_a          (slot_a),
-      .slot_b          (slot_b),
-      .pu_x4           (pu_x4),
-      .pu_y4           (pu_y4),
       .copy_valid      (copy_valid),
       .copy_from       (copy_from),
       .copy_to         (copy_to),

@@ -29,17 +29,11 @@ module tpz_tree_fin
     output logic               done,
     output logic [DlAddrW-1:0] dl_next,
 
-    // Copies of the evaluation: a chosen split trial into slot 0, a PU
-    // winner on slot b into slot a
+    // A chosen split trial of the evaluation into slot 0
     input logic       split_copy,
     input logic [3:0] split_x4,
     input logic [3:0] split_y4,
     input logic [2:0] split_log2,
-    input logic       nxn_copy,
-    input logic [1:0] slot_a,
-    input logic [1:0] slot_b,
-    input logic [3:0] pu_x4,
-    input logic [3:0] pu_y4,
 
     output logic             copy_valid,
     output logic  [MapW-1:0] copy_from,
@@ -105,7 +99,11 @@ module tpz_tree_fin
 
   assign block_log2 = cu_log2 == 3'd6 ? 3'd5 : cu_log2;
   assign block_units = 4'd1 << (block_log2 - 3'd2);
-  assign luma_commits = hyp.part_nxn || cu_log2 == 3'd6 ? 3'd4 : 3'd1;
+  // NxN PUs and the loop split of an 8x8 CU are committed as four 4x4 words
+  logic words_4x4;
+
+  assign words_4x4 = hyp.part_nxn || cu_log2 == 3'd3 && hyp.blk_loop[0];
+  assign luma_commits = words_4x4 || cu_log2 == 3'd6 ? 3'd4 : 3'd1;
   assign commits = luma_commits + 3'd2;
 
   // Copies and commits go out side by side
@@ -168,8 +166,8 @@ module tpz_tree_fin
     end
   end
 
-  // Map copies. The evaluation's copies never meet a finalize, which runs
-  // only while the evaluation waits for it.
+  // Map copies. The evaluation's split copy never meets a finalize, which
+  // runs only while the evaluation waits for it.
   always_comb begin
     copy_valid = 1'b1;
     copy_to = FinalMap;
@@ -180,12 +178,6 @@ module tpz_tree_fin
       copy_x4   = split_x4;
       copy_y4   = split_y4;
       copy_log2 = split_log2;
-    end else if (nxn_copy) begin
-      copy_from = MapW'(slot_b);
-      copy_to   = MapW'(slot_a);
-      copy_x4   = pu_x4;
-      copy_y4   = pu_y4;
-      copy_log2 = 3'd2;
     end else begin
       copy_valid = state == StWork && copies_left;
       copy_comp = comp_e'(copy_step);
@@ -208,12 +200,12 @@ module tpz_tree_fin
     if (commit_step < luma_commits) begin
       slot = hyp.blk_slot[commit_step[1:0]];
       commit_req.comp = CompY;
-      if (hyp.part_nxn) begin
+      commit_req.from_loop = hyp.blk_loop[commit_step[1:0]];
+      commit_req.loop_slot = hyp.blk_loop_slot[commit_step[1:0]];
+      if (words_4x4) begin
         commit_req.x4 = cu_x4 + {3'b000, commit_step[0]};
         commit_req.y4 = cu_y4 + {3'b000, commit_step[1]};
         commit_req.log2_size = 3'd2;
-        commit_req.from_loop = 1'b1;
-        commit_req.loop_slot = {slot[1], commit_step[1:0]};
       end else begin
         commit_req.x4 = cu_x4 + (commit_step[0] ? block_units : 4'd0);
         commit_req.y4 = cu_y4 + (commit_step[1] ? block_units : 4'd0);

@@ -1,8 +1,10 @@
 // Luma of a 2Nx2N hypothesis. Every candidate is coded in blocks of size L,
-// and the first-ranked one also tries the transform split. A block's
-// candidates go out together, each split sub-block follows as soon as
-// the one before it returns, and the next block starts once the results of
-// this block are back. The candidates are then compared in rank order.
+// and the first-ranked one also tries the transform split of each block. The
+// trial is the longest chain, so its first sub-block goes out ahead of the
+// candidates. The sub-blocks of an 8x8 CU are loop jobs that splice from each
+// other, each offered as soon as the one before it is taken. Larger sub-blocks
+// are offered while the one before is still in flight, for tpz_tree_lanes to
+// hold until their references are back.
 module tpz_tree_luma
   import tpz_pkg::*;
   import tpz_tree_pkg::*;
@@ -46,6 +48,7 @@ module tpz_tree_luma
     output logic                finish,
     output logic [         1:0] win,
     output logic [         3:0] split,
+    output logic                split_loop,
     output logic [   DistW-1:0] win_dist,
     output logic [CostSumW-1:0] win_rate
 );
@@ -74,10 +77,13 @@ module tpz_tree_luma
     return cost_of(CostPrevFlag0, table_in) + cost_of(CostRemMode, table_in);
   endfunction
 
+  localparam logic [1:0] TrialSlot = 2'd3;
+
   state_e state;
   logic [2:0][CostSumW-1:0] cand_cost;
+  logic [1:0] cand_next;
+  logic [2:0] trial_next;
   logic [1:0] sub;
-  logic [3:0] issue_index;
   logic [3:0] lunits;
   logic [2:0] num_blocks;
   logic last_block;
@@ -92,6 +98,7 @@ module tpz_tree_luma
   assign last_block = {1'b0, block} + 3'd1 == num_blocks;
   assign block_x4 = cu_x4 + (block[0] ? lunits : 4'd0);
   assign block_y4 = cu_y4 + (block[1] ? lunits : 4'd0);
+  assign sub = trial_next[1:0];
   assign sub_x4 = block_x4 + (sub[0] ? lunits >> 1 : 4'd0);
   assign sub_y4 = block_y4 + (sub[1] ? lunits >> 1 : 4'd0);
 
@@ -111,20 +118,54 @@ module tpz_tree_luma
   assign part_cost = cu_log2 == 3'd3 ? cost_of(CostPart2Nx2N, cost) : '0;
   assign other_flags = cu_log2 == 3'd6 ? flag_unsplit << 2 : flag_unsplit;
 
-  // Jobs of a block: the candidates on their slots, then the split trial
-  logic [3:0] others;
-  logic [3:0] step_jobs;
+  // A block-path sub-block is offered while the one it reads from the slot
+  // map is still in flight, and tpz_tree_lanes holds it until that result is
+  // back. Only one is held at a time, to keep the lanes' pool open to other
+  // requests.
+  // Next job
+  logic trial_loop;
+  logic [2:0] trial_flight;
+  logic cands_left;
+  logic trial_left;
+  logic trial_ready;
+  logic pick_trial;
 
-  assign others = {2'b00, count} - 4'd1;
-  assign step_jobs = 4'd1 + others + (split_on ? 4'd1 : 4'd0);
+  assign trial_loop = cu_log2 == 3'd3;
+  assign cands_left = cand_next != count;
+  assign trial_left = split_on && !trial_next[2];
+  assign trial_ready = trial_loop || trial_flight <= 3'd1;
+  assign pick_trial = trial_left && trial_ready && (trial_next == '0 || !cands_left);
 
+  always_ff @(posedge clk) begin
+    if (!rst_n || state == StBlockStart) begin
+      trial_flight <= '0;
+    end else begin
+      trial_flight <= trial_flight + 3'(take && pick_trial) - 3'(trial_done);
+    end
+  end
+
+  // Sub-block b of an 8x8 CU runs in loop slot TrialLoopSlot + b of the trial
+  // slot's lane and splices its units inside the CU from the sub-blocks before it
+  localparam int unsigned UnitLeft = 1;
+  localparam int unsigned UnitCorner = 2;
+  localparam int unsigned UnitAbove = 3;
+  localparam int unsigned UnitAboveRight = 4;
+
+  function automatic splice_t trial_splice(input logic [1:0] source);
+    splice_t unit;
+    unit.take = 1'b1;
+    unit.lane = TrialSlot[0];
+    unit.slot = TrialLoopSlot + LoopSlotW'(source);
+    return unit;
+  endfunction
+
+  // Only the first-ranked candidate and the trial are chains
   always_comb begin
     req = '0;
-    req.chain = 1'b1;
     req.cu_x4 = cu_x4;
     req.cu_y4 = cu_y4;
     req.cu_log2 = cu_log2;
-    req.trial_src = MapW'(3);
+    req.trial_src = MapW'(TrialSlot);
     req.trial_x4 = block_x4;
     req.trial_y4 = block_y4;
     req.trial_log2 = block_log2;
@@ -133,41 +174,46 @@ module tpz_tree_luma
     req.y4 = block_y4;
     req.log2 = block_log2;
     req.cbf_idx = {block, 2'b00};
-    if (issue_index <= others) begin
-      req.mode = cand[issue_index[1:0]];
-      req.slot = issue_index[1:0];
-      req.src  = MapW'(issue_index);
+    if (!pick_trial) begin
+      req.chain = cand_next == '0;
+      req.mode = cand[cand_next];
+      req.slot = cand_next;
+      req.src = MapW'(cand_next);
     end else begin
+      req.chain = 1'b1;
       req.mode = cand[0];
-      req.slot = 2'd3;
+      req.slot = TrialSlot;
       req.src = MapW'(0);
       req.trial = 1'b1;
       req.x4 = sub_x4;
       req.y4 = sub_y4;
       req.log2 = block_log2 - 3'd1;
       req.cbf_idx = {block, sub};
+      if (trial_loop) begin
+        req.loop = 1'b1;
+        req.loop_slot = TrialLoopSlot + LoopSlotW'(sub);
+        case (sub)
+          2'd1: req.splice[UnitLeft] = trial_splice(2'd0);
+          2'd2: begin
+            req.splice[UnitAbove] = trial_splice(2'd0);
+            req.splice[UnitAboveRight] = trial_splice(2'd1);
+          end
+          2'd3: begin
+            req.splice[UnitLeft] = trial_splice(2'd2);
+            req.splice[UnitCorner] = trial_splice(2'd0);
+            req.splice[UnitAbove] = trial_splice(2'd1);
+          end
+          default: ;
+        endcase
+      end
     end
   end
 
-  assign req_valid = state == StIssue && issue_index < step_jobs;
+  assign req_valid = state == StIssue && (cands_left || pick_trial);
 
-  // A split sub-block needs only the result of the one before it
-  logic trial_pending;
-  logic trial_back;
   logic block_back;
 
-  assign trial_back = trial_done || !trial_pending;
   assign block_back = acc_pending == '0;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      trial_pending <= 1'b0;
-    end else if (take && req.trial) begin
-      trial_pending <= 1'b1;
-    end else if (trial_done) begin
-      trial_pending <= 1'b0;
-    end
-  end
 
   // J comparison
   logic cmp_start;
@@ -200,8 +246,8 @@ module tpz_tree_luma
         entry_dist = acc_dist[0];
         entry_rate = acc_rate[0] + flag_unsplit;
       end else begin
-        entry_dist = acc_dist[3];
-        entry_rate = acc_rate[3] + flag_split;
+        entry_dist = acc_dist[TrialSlot];
+        entry_rate = acc_rate[TrialSlot] + flag_split;
       end
     end else if (cmp_feed == 3'd0) begin
       entry_dist = sum0_dist;
@@ -218,11 +264,15 @@ module tpz_tree_luma
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state <= StIdle;
-      issue_index <= '0;
+      cand_next <= '0;
+      trial_next <= '0;
       finish <= 1'b0;
     end else begin
       finish <= 1'b0;
-      if (take) issue_index <= issue_index + 4'd1;
+      if (take) begin
+        if (pick_trial) trial_next <= trial_next + 3'd1;
+        else cand_next <= cand_next + 2'd1;
+      end
       case (state)
         StIdle: begin
           if (start) begin
@@ -231,38 +281,36 @@ module tpz_tree_luma
             sum0_dist <= '0;
             sum0_rate <= '0;
             split <= '0;
+            split_loop <= split_on && trial_loop;
             state <= StBlockStart;
           end
         end
         StBlockStart: begin
-          sub <= '0;
-          issue_index <= '0;
+          cand_next <= '0;
+          trial_next <= '0;
           state <= StIssue;
         end
         StIssue: begin
-          if (take && issue_index + 4'd1 == step_jobs) state <= StWait;
+          if (!cands_left && !trial_left) state <= StWait;
         end
         StWait: begin
-          if (split_on && sub != 2'd3) begin
-            if (trial_back) begin
-              sub <= sub + 2'd1;
-              issue_index <= others + 4'd1;
-              state <= StIssue;
-            end
-          end else if (block_back) begin
-            state <= split_on ? StSplitCmp : StBlockEnd;
-          end
+          if (block_back) state <= split_on ? StSplitCmp : StBlockEnd;
         end
         StSplitCmp: begin
           if (cmp_done) begin
-            if (best_index == 3'd1) split[block] <= 1'b1;
+            // An 8x8 CU has one block, and its split shows in all four bits,
+            // one for each 4x4 word committed from the loop store
+            if (best_index == 3'd1) begin
+              if (trial_loop) split <= '1;
+              else split[block] <= 1'b1;
+            end
             state <= StBlockEnd;
           end
         end
         StBlockEnd: begin
           if (split_on && split[block]) begin
-            sum0_dist <= sum0_dist + acc_dist[3];
-            sum0_rate <= sum0_rate + acc_rate[3] + flag_split;
+            sum0_dist <= sum0_dist + acc_dist[TrialSlot];
+            sum0_rate <= sum0_rate + acc_rate[TrialSlot] + flag_split;
           end else begin
             sum0_dist <= sum0_dist + acc_dist[0];
             sum0_rate <= sum0_rate + acc_rate[0] + flag_unsplit;
@@ -298,9 +346,9 @@ module tpz_tree_luma
     case (state)
       StBlockStart: begin
         acc_clear[0] = 1'b1;
-        acc_clear[3] = 1'b1;
+        acc_clear[TrialSlot] = 1'b1;
       end
-      StWait: cmp_start = split_on && sub == 2'd3 && block_back;
+      StWait: cmp_start = split_on && block_back;
       StBlockEnd: cmp_start = last_block;
       StSplitCmp: split_copy = cmp_done && best_index == 3'd1;
       default: ;

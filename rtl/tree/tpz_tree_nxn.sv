@@ -1,8 +1,8 @@
-// Luma of an NxN hypothesis, PU by PU in z-scan order. Both candidates of a
-// PU go out side by side as loop jobs on slots a and b, and the PU takes the
-// lower J. The next PU splices its units inside the CU from the winners' loop
-// slots, and a winner on slot b has its edges copied into slot a, the map the
-// CU's finalize copies from. A PU's MPMs come from the modes chosen before it.
+// Luma of an NxN hypothesis. Candidate a of every PU runs on lane 0 and
+// candidate b on lane 1, all as speculative loop jobs. As soon as a PU's jobs
+// are taken we offer the next PU once spliced from each candidate (branches A
+// and B), and the J comparison of the PU later says which branch survives. The
+// winner of every PU has its held edges written into the map of map_slot.
 module tpz_tree_nxn
   import tpz_pkg::*;
   import tpz_tree_pkg::*;
@@ -13,53 +13,61 @@ module tpz_tree_nxn
     input logic [LambdaRdoW+3:0]            lambda,
     input logic [  NumCosts-1:0][CostW-1:0] cost,
 
-    // CU, its candidates and the two slots, taken with start
+    // CU and its candidates, stable from start to finish
     input logic                       start,
     input logic [3:0]                 cu_x4,
     input logic [3:0]                 cu_y4,
     input logic [2:0]                 cu_log2,
     input logic [3:0][1:0]            count,
     input logic [3:0][2:0][ModeW-1:0] cand,
-    input logic [1:0]                 slot_a,
-    input logic [1:0]                 slot_b,
+    input logic [1:0]                 map_slot,
 
-    // Mode map at the current PU, or at the CU while idle
+    // Mode map at the PU being decided, or at the CU while idle
     output logic  [3:0] pu_x4,
     output logic  [3:0] pu_y4,
     input  mode_t       left_mode,
     input  mode_t       above_mode,
 
-    // Jobs
-    output logic req_valid,
-    output req_t req,
-    input  logic take,
+    // Jobs and their results
+    output logic  req_valid,
+    output req_t  req,
+    input  logic  take,
+    input  logic  done_valid,
+    // The flag index and buffer of a result are not needed here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  done_t done,
+    /* verilator lint_on UNUSEDSIGNAL */
 
-    // Luma accumulators of the slots
-    input  logic [ScratchSlots-1:0][   DistW-1:0] acc_dist,
-    input  logic [ScratchSlots-1:0][CostSumW-1:0] acc_rate,
-    input  logic [ScratchSlots-1:0][         3:0] acc_pending,
-    input  logic [ScratchSlots-1:0][        15:0] luma_cbf,
-    output logic [ScratchSlots-1:0]               acc_clear,
-
-    // Edges of a slot b winner into slot a
-    output logic copy_valid,
+    // Held edges of a PU winner
+    output logic                 edge_valid,
+    output logic                 edge_lane,
+    output logic [LoopSlotW-1:0] edge_slot,
+    output logic [          3:0] edge_x4,
+    output logic [          3:0] edge_y4,
+    input  logic                 edge_ready,
 
     // Progress and winners
-    output logic                            pu0_done,
-    output mode_t                           pu0_mode,
-    output logic                            finish,
-    output logic  [         3:0][ModeW-1:0] mode,
-    output logic  [         3:0][      1:0] blk_slot,
-    output logic  [         3:0]            cbf,
-    output logic  [   DistW-1:0]            win_dist,
-    output logic  [CostSumW-1:0]            win_rate
+    output logic                                pu0_done,
+    output mode_t                               pu0_mode,
+    output logic                                finish,
+    output logic  [         3:0][    ModeW-1:0] mode,
+    output logic  [         3:0][          1:0] blk_slot,
+    output logic  [         3:0][LoopSlotW-1:0] blk_loop_slot,
+    output logic  [         3:0]                cbf,
+    output logic  [   DistW-1:0]                win_dist,
+    output logic  [CostSumW-1:0]                win_rate
 );
+
+  localparam int unsigned NxnSlots = 8;
+  localparam int unsigned UnitLeft = 1;
+  localparam int unsigned UnitCorner = 2;
+  localparam int unsigned UnitAbove = 3;
+  localparam int unsigned UnitAboveRight = 4;
 
   typedef enum logic [1:0] {
     StIdle,
-    StStart,
-    StIssue,
-    StCmp
+    StDrain,
+    StRun
   } state_e;
 
   function automatic logic [CostSumW-1:0] cost_of(input cost_idx_e index,
@@ -79,158 +87,310 @@ module tpz_tree_nxn
     return cost_of(CostPrevFlag0, table_in) + cost_of(CostRemMode, table_in);
   endfunction
 
-  state_e state;
-  logic [1:0] pu;
-  logic [3:0] issue_index;
-  logic [3:0] pu_jobs;
-  logic [2:0][CostSumW-1:0] cand_cost;
+  // Jobs of a PU as bits {branch, candidate}: branch B exists where the PU
+  // before it has two candidates
+  function automatic logic [3:0] pu_jobs(input logic [1:0] pu, input logic [3:0][1:0] counts);
+    logic two_cands;
+    logic two_branches;
+    two_cands = counts[pu] == 2'd2;
+    two_branches = pu != 2'd0 && counts[pu-2'd1] == 2'd2;
+    return {two_cands && two_branches, two_branches, two_cands, 1'b1};
+  endfunction
 
-  assign pu_x4 = state != StIdle ? cu_x4 + {3'b000, pu[0]} : cu_x4;
-  assign pu_y4 = state != StIdle ? cu_y4 + {3'b000, pu[1]} : cu_y4;
-  assign pu_jobs = {2'b00, count[pu]};
+  // Loop slot {PU, branch} on the lane of the candidate
+  function automatic logic [2:0] slot_of(input logic [1:0] pu, input logic from_b);
+    return {pu, from_b};
+  endfunction
+
+  state_e state;
+  logic [2:0] decided;
+  logic [1:0] head;
+  logic [3:0] win;
+  logic [3:0] branch;
+
+  assign head = decided[1:0];
+  assign pu_x4 = state != StIdle ? cu_x4 + {3'b000, head[0]} : cu_x4;
+  assign pu_y4 = state != StIdle ? cu_y4 + {3'b000, head[1]} : cu_y4;
   assign pu0_mode = mode[0];
 
-  // Most probable modes of the current PU
-  mode_t mpm_left;
-  mode_t mpm_above;
-  logic [2:0][ModeW-1:0] mpm;
+  // The branch that survives in a PU is the winner of the PU before it
+  assign branch = {win[2:0], 1'b0};
 
-  assign mpm_left = pu[0] ? mode[pu-2'd1] : left_mode;
-  assign mpm_above = pu[1] ? mode[pu-2'd2] : above_mode;
-  assign mpm = mpm_list(mpm_left, mpm_above);
+  // Results by lane and loop slot
+  logic [1:0][NxnSlots-1:0][1:0] outstanding;
+  logic [1:0][NxnSlots-1:0] fresh;
+  logic [1:0][NxnSlots-1:0][SseW-1:0] result_sse;
+  logic [1:0][NxnSlots-1:0][RateW-1:0] result_rate;
+  logic [1:0][NxnSlots-1:0] result_cbf;
+  logic ours;
+  logic clean;
+  logic job_cand;
+  logic [2:0] job_slot;
 
-  // Jobs of the current PU. Every candidate is a loop job in slot {buffer, PU}
-  // of its lane, and the edges inside the CU come from the earlier winners.
-  localparam int unsigned UnitLeft = 1;
-  localparam int unsigned UnitCorner = 2;
-  localparam int unsigned UnitAbove = 3;
-  localparam int unsigned UnitAboveRight = 4;
+  assign ours = done_valid && done.loop && done.spec && done.comp == CompY
+      && done.loop_slot < LoopSlotW'(NxnSlots);
+  assign clean = outstanding == '0;
 
-  function automatic splice_t winner_splice(input logic [1:0] source_pu);
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      outstanding <= '0;
+    end else begin
+      for (int l = 0; l < 2; l++) begin
+        for (int s = 0; s < NxnSlots; s++) begin
+          logic issued;
+          logic returned;
+          issued = take && job_cand == 1'(l) && job_slot == 3'(s);
+          returned = ours && done.slot[0] == 1'(l) && done.loop_slot[2:0] == 3'(s);
+          outstanding[l][s] <= outstanding[l][s] + 2'(issued) - 2'(returned);
+        end
+      end
+    end
+  end
+
+  // A stale result of the previous CU on the same slot comes back before ours,
+  // because loop results of a lane return in issue order
+  always_ff @(posedge clk) begin
+    if (ours) begin
+      result_sse[done.slot[0]][done.loop_slot[2:0]] <= done.sse;
+      result_rate[done.slot[0]][done.loop_slot[2:0]] <= done.rate;
+      result_cbf[done.slot[0]][done.loop_slot[2:0]] <= done.cbf;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state == StIdle) fresh <= '0;
+    else if (take) fresh[job_cand][job_slot] <= 1'b1;
+  end
+
+  // Offer, PU by PU. PU k needs PU k - 2 decided, which names the branch of
+  // PU k - 1 it splices from.
+  logic [1:0] offer_pu;
+  logic [3:0] offer_left;
+  logic [1:0] job_index;
+  logic job_branch;
+  logic offer_allowed;
+
+  always_comb begin
+    job_index = 2'd0;
+    for (int i = 3; i >= 0; i--) begin
+      if (offer_left[i]) job_index = 2'(i);
+    end
+  end
+
+  assign job_cand = job_index[0];
+  assign job_branch = job_index[1];
+  assign job_slot = slot_of(offer_pu, job_branch);
+  assign offer_allowed = offer_pu[1] == 1'b0 || decided >= {1'b0, offer_pu} - 3'd1;
+  assign req_valid = state == StRun && offer_left != '0 && offer_allowed;
+
+  function automatic splice_t source_of(input logic [1:0] pu, input logic lane,
+                                          input logic [3:0] branches);
     splice_t source;
     source.take = 1'b1;
-    source.lane = blk_slot[source_pu][0];
-    source.slot = {blk_slot[source_pu][1], source_pu};
+    source.lane = lane;
+    source.slot = {1'b0, slot_of(pu, branches[pu])};
     return source;
   endfunction
 
   always_comb begin
     req = '0;
     req.chain = 1'b1;
+    req.spec = 1'b1;
+    req.loop = 1'b1;
     req.cu_x4 = cu_x4;
     req.cu_y4 = cu_y4;
     req.cu_log2 = cu_log2;
     req.comp = CompY;
-    req.x4 = pu_x4;
-    req.y4 = pu_y4;
+    req.x4 = cu_x4 + {3'b000, offer_pu[0]};
+    req.y4 = cu_y4 + {3'b000, offer_pu[1]};
     req.log2 = 3'd2;
-    req.cbf_idx = {2'b00, pu};
-    req.mode = cand[pu][issue_index[1:0]];
-    req.slot = issue_index == 4'd0 ? slot_a : slot_b;
-    req.src = MapW'(slot_a);
-    req.loop = 1'b1;
-    req.loop_slot = {req.slot[1], pu};
-    case (pu)
-      2'd1: req.splice[UnitLeft] = winner_splice(2'd0);
+    req.cbf_idx = {2'b00, offer_pu};
+    req.mode = cand[offer_pu][{1'b0, job_cand}];
+    req.slot = {1'b0, job_cand};
+    req.src = MapW'(map_slot);
+    req.loop_slot = {1'b0, job_slot};
+    case (offer_pu)
+      2'd1: req.splice[UnitLeft] = source_of(2'd0, job_branch, branch);
       2'd2: begin
-        req.splice[UnitAbove] = winner_splice(2'd0);
-        req.splice[UnitAboveRight] = winner_splice(2'd1);
+        req.splice[UnitAbove] = source_of(2'd0, win[0], branch);
+        req.splice[UnitAboveRight] = source_of(2'd1, job_branch, branch);
       end
       2'd3: begin
-        req.splice[UnitLeft] = winner_splice(2'd2);
-        req.splice[UnitCorner] = winner_splice(2'd0);
-        req.splice[UnitAbove] = winner_splice(2'd1);
+        req.splice[UnitLeft] = source_of(2'd2, job_branch, branch);
+        req.splice[UnitCorner] = source_of(2'd0, win[0], branch);
+        req.splice[UnitAbove] = source_of(2'd1, win[1], branch);
       end
       default: ;
     endcase
   end
 
-  assign req_valid = state == StIssue && issue_index < pu_jobs;
+  // Mode costs of the PU being decided, a cycle after it becomes the head
+  mode_t mpm_left;
+  mode_t mpm_above;
+  logic [2:0][ModeW-1:0] mpm;
+  logic costs_valid;
+  logic [1:0][CostSumW-1:0] cand_cost;
 
-  // J comparison, each entry as soon as its slot's job is back
-  logic cmp_start;
-  logic [2:0] cmp_feed;
-  logic [1:0] entry_slot;
-  logic [2:0] best_index;
-  logic cmp_done;
-  logic win_b;
-  logic [1:0] win_slot;
+  assign mpm_left = head[0] ? mode[head-2'd1] : left_mode;
+  assign mpm_above = head[1] ? mode[head-2'd2] : above_mode;
+  assign mpm = mpm_list(mpm_left, mpm_above);
 
-  assign cmp_start  = take && issue_index + 4'd1 == pu_jobs;
-  assign entry_slot = cmp_feed == 3'd0 ? slot_a : slot_b;
+  // J of each candidate of the head as soon as its result is in, taken
+  // straight from the result when it arrives
+  logic [2:0] head_slot;
+  logic need_b;
+  logic [1:0] entry_ready;
+  logic [1:0] entry_now;
+  logic [1:0] want;
+  logic [1:0] fed;
+  logic feed_valid;
+  logic feed_cand;
+  logic feed_now;
+  logic [2:0] feed_tags;
+  logic j_valid;
+  logic [JW-1:0] j;
+  logic [1:0] have;
+  logic [1:0][JW-1:0] held_j;
+  logic decide;
+  logic win_now;
 
-  tpz_tree_cmp u_cmp (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .lambda     (lambda),
-      .start      (cmp_start),
-      .count      ({1'b0, count[pu]}),
-      .feed       (cmp_feed),
-      .entry_ready(acc_pending[entry_slot] == '0),
-      .entry_dist (acc_dist[entry_slot]),
-      .entry_rate (acc_rate[entry_slot] + cand_cost[cmp_feed[1:0]]),
-      .best_index (best_index),
-      .done       (cmp_done)
-  );
-
-  assign win_b = best_index == 3'd1;
-  assign win_slot = win_b ? slot_b : slot_a;
-  assign copy_valid = state == StCmp && cmp_done && win_b;
+  assign head_slot = slot_of(head, branch[head]);
+  assign need_b = count[head] == 2'd2;
 
   always_comb begin
-    acc_clear = '0;
-    if (state == StIssue && issue_index == '0) begin
-      acc_clear[slot_a] = 1'b1;
-      acc_clear[slot_b] = 1'b1;
+    for (int c = 0; c < 2; c++) begin
+      entry_ready[c] = fresh[c][head_slot] && outstanding[c][head_slot] == '0;
+      entry_now[c] = ours && done.slot[0] == 1'(c) && done.loop_slot[2:0] == head_slot
+          && fresh[c][head_slot] && outstanding[c][head_slot] == 2'd1;
+      want[c] = state == StRun && !decided[2] && costs_valid && !fed[c]
+          && (entry_ready[c] || entry_now[c]);
+    end
+    want[1] = want[1] && need_b;
+  end
+
+  assign feed_valid = want != '0;
+  assign feed_cand = !want[0];
+  assign feed_now = entry_now[feed_cand];
+
+  tpz_tree_rdcost u_cost (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .lambda   (lambda),
+      .in_valid (feed_valid),
+      .in_dist  (DistW'(feed_now ? done.sse : result_sse[feed_cand][head_slot])),
+      .in_rate  (CostSumW'(feed_now ? done.rate : result_rate[feed_cand][head_slot])
+          + cand_cost[feed_cand]),
+      .out_valid(j_valid),
+      .out_j    (j)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) feed_tags <= '0;
+    else feed_tags <= {feed_tags[1:0], feed_cand};
+  end
+
+  // Candidate b wins only with a strictly lower J
+  assign decide = j_valid && (feed_tags[2] ? have[0] : !need_b || have[1]);
+  assign win_now = feed_tags[2] ? j < held_j[0] : need_b && held_j[1] < j;
+
+  // Held edges of the winners, lowest PU first
+  logic [3:0] edge_left;
+  logic [1:0] edge_pu;
+
+  always_comb begin
+    edge_pu = 2'd0;
+    for (int p = 3; p >= 0; p--) begin
+      if (edge_left[p]) edge_pu = 2'(p);
     end
   end
+
+  assign edge_valid = edge_left != '0;
+  assign edge_lane = win[edge_pu];
+  assign edge_slot = {1'b0, slot_of(edge_pu, branch[edge_pu])};
+  assign edge_x4 = cu_x4 + {3'b000, edge_pu[0]};
+  assign edge_y4 = cu_y4 + {3'b000, edge_pu[1]};
 
   // Sequence
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state <= StIdle;
-      issue_index <= '0;
       finish <= 1'b0;
       pu0_done <= 1'b0;
+      decided <= '0;
+      offer_left <= '0;
+      edge_left <= '0;
+      costs_valid <= 1'b0;
+      fed <= '0;
+      have <= '0;
     end else begin
       finish <= 1'b0;
-      if (take) issue_index <= issue_index + 4'd1;
+
       case (state)
         StIdle: begin
           if (start) begin
-            pu <= '0;
             pu0_done <= 1'b0;
+            decided <= '0;
+            win <= '0;
+            offer_pu <= '0;
+            offer_left <= '0;
+            edge_left <= '0;
+            costs_valid <= 1'b0;
+            fed <= '0;
+            have <= '0;
             win_dist <= '0;
             win_rate <= '0;
-            state <= StStart;
+            state <= StDrain;
           end
         end
-        StStart: begin
-          issue_index <= '0;
-          state <= StIssue;
-        end
-        StIssue: begin
-          if (issue_index == '0) begin
-            for (int k = 0; k < 3; k++) cand_cost[k] <= mode_cost(cand[pu][k], mpm, cost);
+
+        // PU 0 reuses slots that jobs of the previous CU may still name
+        StDrain: begin
+          if (clean) begin
+            offer_left <= pu_jobs(2'd0, count);
+            state <= StRun;
           end
-          if (cmp_start) state <= StCmp;
         end
-        StCmp: begin
-          if (cmp_done) begin
-            mode[pu] <= cand[pu][best_index[1:0]];
-            blk_slot[pu] <= win_slot;
-            cbf[pu] <= luma_cbf[win_slot][{2'b00, pu}];
-            win_dist <= win_dist + acc_dist[win_slot];
-            win_rate <= win_rate + acc_rate[win_slot] + cand_cost[best_index[1:0]];
-            pu0_done <= 1'b1;
-            if (pu == 2'd3) begin
-              finish <= 1'b1;
-              state  <= StIdle;
-            end else begin
-              pu <= pu + 2'd1;
-              issue_index <= '0;
-              state <= StIssue;
+
+        StRun: begin
+          if (req_valid && take) begin
+            offer_left[job_index] <= 1'b0;
+            if (offer_left == 4'b0001 << job_index && offer_pu != 2'd3) begin
+              offer_pu <= offer_pu + 2'd1;
+              offer_left <= pu_jobs(offer_pu + 2'd1, count);
             end
+          end
+
+          if (!costs_valid && !decided[2]) begin
+            for (int c = 0; c < 2; c++) cand_cost[c] <= mode_cost(cand[head][c], mpm, cost);
+            costs_valid <= 1'b1;
+          end
+          if (feed_valid) fed[feed_cand] <= 1'b1;
+
+          if (j_valid) begin
+            held_j[feed_tags[2]] <= j;
+            have[feed_tags[2]] <= 1'b1;
+          end
+          if (decide) begin
+            mode[head] <= cand[head][{1'b0, win_now}];
+            win[head] <= win_now;
+            blk_slot[head] <= {1'b0, win_now};
+            blk_loop_slot[head] <= {1'b0, head_slot};
+            cbf[head] <= result_cbf[win_now][head_slot];
+            win_dist <= win_dist + DistW'(result_sse[win_now][head_slot]);
+            win_rate <= win_rate + CostSumW'(result_rate[win_now][head_slot]) + cand_cost[win_now];
+            edge_left[head] <= 1'b1;
+            decided <= decided + 3'd1;
+            costs_valid <= 1'b0;
+            fed <= '0;
+            have <= '0;
+            if (head == 2'd0) pu0_done <= 1'b1;
+          end
+
+          if (edge_valid && edge_ready) edge_left[edge_pu] <= 1'b0;
+
+          if (decided[2] && edge_left == '0) begin
+            finish <= 1'b1;
+            state  <= StIdle;
           end
         end
         default: state <= StIdle;

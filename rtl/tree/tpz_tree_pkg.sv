@@ -14,6 +14,10 @@ package tpz_tree_pkg;
   localparam int unsigned JW = 56;
   localparam int unsigned FlightW = 4;
 
+  // Loop slots of each lane: NxN PUs in 0 to 7, the transform split trial of
+  // an 8x8 CU in 8 to 11 on the lane of scratch slot 3
+  localparam logic [LoopSlotW-1:0] TrialLoopSlot = 4'd8;
+
   // One job as the evaluation asks for it
   typedef struct packed {
     comp_e comp;
@@ -35,6 +39,7 @@ package tpz_tree_pkg;
     logic [CbfIdxW-1:0] cbf_idx;
     logic loop;
     logic [LoopSlotW-1:0] loop_slot;
+    logic spec;
     splice_t [LoopUnits-1:0] splice;
   } req_t;
 
@@ -43,6 +48,9 @@ package tpz_tree_pkg;
     logic [CbfIdxW-1:0] cbf_idx;
     comp_e comp;
     logic [1:0] slot;
+    logic loop;
+    logic [LoopSlotW-1:0] loop_slot;
+    logic spec;
     logic [SseW-1:0] sse;
     logic [RateW-1:0] rate;
     logic cbf;
@@ -53,6 +61,8 @@ package tpz_tree_pkg;
     logic part_nxn;
     logic [1:0] luma_slot;
     logic [3:0][1:0] blk_slot;
+    logic [3:0] blk_loop;
+    logic [3:0][LoopSlotW-1:0] blk_loop_slot;
     logic [3:0] split;
     logic [15:0] luma_cbf;
     logic [1:0] chroma_slot;

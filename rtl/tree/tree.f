@@ -2,6 +2,7 @@ rtl/tree/tpz_tree_pkg.sv
 rtl/tree/tpz_tree_fs.sv
 rtl/tree/tpz_tree_edge_bank.sv
 rtl/tree/tpz_tree_edge.sv
+rtl/tree/tpz_tree_commit.sv
 rtl/tree/tpz_tree_lanes.sv
 rtl/tree/tpz_tree_modes.sv
 rtl/tree/tpz_tree_tt.sv

@@ -6,6 +6,9 @@ TOP := tpz_top
 RTL_F := rtl/tpz.f
 CHK_F := rtl/chk/chk.f
 
+# COVERAGE=1 builds and runs the top-level testbench with coverage counters (dv/tb/top.mk)
+COVERAGE ?= 0
+
 VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
@@ -32,7 +35,7 @@ elab:
 # Mutants of the units whose own tests run; tpz_pre joins with its testbench
 MUTANT_UNITS ?= ctl,fetch,rmd,rdo,tree,out
 mutants:
-	python3 dv/scripts/mutants.py run --units $(MUTANT_UNITS)
+	python3 dv/scripts/mutants.py --build $(BUILD) run --units $(MUTANT_UNITS) --jobs $(JOBS)
 
 # Unit and top-level tests add their rules here
 include $(wildcard dv/*/*.mk dv/units/*/*.mk syn/*.mk)

@@ -7,7 +7,8 @@ import re
 import shutil
 import subprocess
 import sys
-from concurrent.futures import ThreadPoolExecutor
+import time
+from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -15,6 +16,7 @@ TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WAIVERS = ROOT / "dv" / "mutants" / "waivers.tsv"
 EQUIVALENT = ROOT / "dv" / "mutants" / "equivalent.tsv"
 FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
+BUILD = ROOT / "build"
 
 # Share of the 30 mutants per unit
 QUOTA = {"ctl": 4, "fetch": 5, "pre": 4, "rmd": 4, "rdo": 5, "tree": 4, "out": 4}
@@ -30,8 +32,22 @@ UNIT_TEST = {
     "out": "test-top-quick",
 }
 
-# Build step of each test, run first so that a build error is never counted as a kill
+# Build step of each test, run first so that a build error is never counted as a kill. A row whose
+# test is formal:NAME runs the proof syn/formal/NAME.sby instead, which needs no build.
 BUILD_OF = {"test-top-quick": "top-tb", "test-fetch": "fetch-tb", "test-rdo": "rdo-tb", "test-rmd": "rmd-tb"}
+
+# Bound of a formal row, in clocks from reset
+BMC_DEPTH = 40
+
+# Rough cost of a row, so the long builds start first
+COST = {"test-top-quick": 4, "test-rdo": 3, "test-rmd": 2, "test-fetch": 1}
+
+# A failed test line of run_tests.py, and the reasons that are not the testbench's own verdict
+FAIL_LINE = re.compile(r"^FAIL (\S+)(?: \([0-9.]+ s\))?:? (.*)$", re.M)
+NOT_A_KILL = re.compile(r"^(timed out after|cannot run|exit code -)")
+
+# Each row sets its own job counts, so the jobserver of a calling make is not passed on
+CHILD_ENV = {key: value for key, value in os.environ.items() if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
 
 # Fault operators, tried in this order; the first that matches a line is used
 OPERATORS = [
@@ -75,7 +91,7 @@ def candidate_lines(unit):
 
 def shuffled(items, seed):
     # shuf with a fixed random source, so the draw can be repeated
-    source = ROOT / "build" / "mutants" / "random_source"
+    source = BUILD / "mutants" / "random_source"
     source.parent.mkdir(parents=True, exist_ok=True)
     source.write_bytes(bytes((seed * 7919 + i * 104729) % 251 for i in range(1 << 16)))
     text = "\n".join(str(i) for i in range(len(items)))
@@ -160,51 +176,107 @@ def refresh():
     return 0
 
 
-def copy_tree(work):
+def prepare(row):
+    # The model and the pictures do not depend on the RTL, so every copy reuses them
+    work = BUILD / "mutants" / f"m{row['id']}"
     if work.exists():
         shutil.rmtree(work)
     work.mkdir(parents=True)
-    for item in ["rtl", "dv", "Makefile"]:
-        source = ROOT / item
-        if source.is_dir():
-            shutil.copytree(source, work / item)
-        else:
-            shutil.copy2(source, work / item)
-    # The model and the pictures do not depend on the RTL, so every copy reuses them
-    for item in ["model", "pics"]:
-        shutil.copytree(ROOT / "build" / item, work / "build" / item)
+    for item in ["rtl", "dv", "syn"]:
+        shutil.copytree(ROOT / item, work / item, ignore=shutil.ignore_patterns("__pycache__"))
+    shutil.copy2(ROOT / "Makefile", work / "Makefile")
+    (work / "build").mkdir()
+    shutil.copytree(BUILD / "model", work / "build" / "model")
+    (work / "build" / "pics").symlink_to(BUILD / "pics")
 
-
-def apply(work, row):
     target = work / row["file"]
     text = target.read_text().splitlines(keepends=True)
     number = int(row["line"])
     if number > len(text) or text[number - 1].strip() != row["old"]:
-        return False
+        return None
     line = text[number - 1]
     indent = line[: len(line) - len(line.lstrip())]
     text[number - 1] = indent + row["new"] + "\n"
     target.write_text("".join(text))
-    return True
+    return work
 
 
-def run_one(row, timeout, jobs):
-    work = ROOT / "build" / "mutants" / f"m{row['id']}"
-    copy_tree(work)
-    if not apply(work, row):
-        return "line gone"
-    make = ["make", "-C", str(work), f"JOBS={jobs}", f"TEST_JOBS={jobs}"]
+def test_verdict(output):
+    # Killed when the testbench itself failed a test, its cycle watchdog included. A wall-clock
+    # time-out, a program that cannot start or one ended by a signal decides nothing.
+    reasons = [match.group(2) for match in FAIL_LINE.finditer(output)]
+    if any(not NOT_A_KILL.match(reason) for reason in reasons):
+        return "killed"
+    if reasons:
+        return "time-out or crash, not a kill"
+    return None
+
+
+def run_test(work, row, timeout, jobs):
+    make = ["make", "-C", str(work), "BUILD=build", f"JOBS={jobs}", f"TEST_JOBS={jobs}"]
     with (work / "run.log").open("w") as log:
         try:
             build = subprocess.run(make + [BUILD_OF[row["test"]]], stdout=log, stderr=subprocess.STDOUT,
-                                   timeout=timeout)
+                                   timeout=timeout, env=CHILD_ENV)
             if build.returncode != 0:
                 return "build error"
-            test = subprocess.run(make + [row["test"]], stdout=log, stderr=subprocess.STDOUT, timeout=timeout)
+            log.write(f"==== {row['test']}\n")
+            log.flush()
+            test = subprocess.run(make + [row["test"]], stdout=log, stderr=subprocess.STDOUT, timeout=timeout,
+                                  env=CHILD_ENV)
         except subprocess.TimeoutExpired:
-            # A wall-clock time-out is not a kill; only the testbench's own watchdog counts
-            return "time-out"
-    return "killed" if test.returncode != 0 else "survived"
+            return "time-out, not a kill"
+    output = (work / "run.log").read_text(errors="replace").partition(f"==== {row['test']}\n")[2]
+    verdict = test_verdict(output)
+    if verdict:
+        return verdict
+    if test.returncode != 0:
+        return "test step failed without a test verdict"
+    return "survived"
+
+
+def bounded_script(text):
+    # The proof's own script, run as a bounded check from reset. A failed induction step is no
+    # counterexample, so the mutant run keeps only the base case, made deeper.
+    lines = []
+    section = None
+    for line in text.splitlines():
+        header = re.match(r"^\[(\w+)\]", line)
+        if header:
+            section = header.group(1)
+            lines.append(line)
+            if section == "options":
+                lines += ["mode bmc", f"depth {BMC_DEPTH}"]
+            elif section == "engines":
+                lines.append("smtbmc bitwuzla")
+            continue
+        if section == "options" and re.match(r"^\s*(mode|depth)\b", line):
+            continue
+        if section == "engines" and line.strip() and not line.startswith("#"):
+            continue
+        lines.append(line)
+    return "\n".join(lines) + "\n"
+
+
+def run_proof(work, name, timeout):
+    # An assertion that fails within the bound is a kill; an error or a time-out is not
+    folder = work / "syn" / "formal"
+    script = folder / f"mutant_{name}.sby"
+    script.write_text(bounded_script((folder / f"{name}.sby").read_text()))
+    with (work / "run.log").open("w") as log:
+        try:
+            subprocess.run(["sby", "-f", "-d", str(work / "build" / "formal" / name), script.name], cwd=folder,
+                           stdout=log, stderr=subprocess.STDOUT, timeout=timeout)
+        except subprocess.TimeoutExpired:
+            return "time-out, not a kill"
+    output = (work / "run.log").read_text(errors="replace")
+    if re.search(r"DONE \(FAIL\b", output):
+        return "killed"
+    if re.search(r"DONE \(PASS\b", output):
+        return "survived"
+    if re.search(r"DONE \(ERROR\b", output):
+        return "build error"
+    return "proof undecided"
 
 
 def file_list(root, list_file):
@@ -219,22 +291,49 @@ def file_list(root, list_file):
     return files
 
 
-def prove_equivalent(row, timeout):
+def module_of(row):
+    return re.search(r"^module\s+(\w+)", (ROOT / row["file"]).read_text(), re.M).group(1)
+
+
+def read_side(root, top):
+    return [f"read_slang --allow-toplevel-iface-ports --top {top} " + " ".join(file_list(root, "rtl/tpz.f")),
+            f"prep -top {top}", "memory_map", "opt -full"]
+
+
+def prove_equivalent(work, row, timeout, jobs):
     # eqy compares the mutated module with the original over the whole design's sources
-    work = ROOT / "build" / "mutants" / f"m{row['id']}"
-    top = re.search(r"^module\s+(\w+)", (ROOT / row["file"]).read_text(), re.M).group(1)
+    top = module_of(row)
     script = []
     for side, root in (("gold", ROOT), ("gate", work)):
-        script += [f"[{side}]", f"read_slang --allow-toplevel-iface-ports --top {top} " + " ".join(file_list(root, "rtl/tpz.f")),
-                   f"prep -top {top}", "memory_map", "opt -full", ""]
+        script += [f"[{side}]"] + read_side(root, top) + [""]
     script += ["[strategy simple]", "use sat", "depth 5", ""]
     (work / "equiv.eqy").write_text("\n".join(script))
     try:
-        result = subprocess.run(["eqy", "-f", "equiv.eqy"], cwd=work, capture_output=True, text=True,
-                                timeout=timeout)
+        result = subprocess.run(["eqy", "-f", "-j", str(jobs), "equiv.eqy"], cwd=work, capture_output=True,
+                                text=True, timeout=timeout, env=CHILD_ENV)
     except subprocess.TimeoutExpired:
         return False
+    (work / "equiv.log").write_text(result.stdout + result.stderr)
     return result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout
+
+
+def run_row(row, timeout, jobs, equivalent):
+    start = time.monotonic()
+    work = prepare(row)
+    if work is None:
+        verdict = "line gone"
+    else:
+        # A listed equivalent mutant is proved first, because no test can kill it once proved
+        proved = row["id"] in equivalent and prove_equivalent(work, row, timeout, jobs)
+        if proved:
+            verdict = "proved equivalent by eqy"
+        elif row["test"].startswith("formal:"):
+            verdict = run_proof(work, row["test"].partition(":")[2], timeout)
+        else:
+            verdict = run_test(work, row, timeout, jobs)
+        if row["id"] in equivalent and not proved:
+            verdict += ", eqy did not prove it equivalent"
+    return verdict, time.monotonic() - start
 
 
 def read_reasons(path):
@@ -247,51 +346,68 @@ def read_reasons(path):
     return reasons
 
 
-def run(units, ids, timeout, parallel):
+def run(units, ids, timeout, cores):
     rows = read_table()
     waived = read_reasons(WAIVERS)
     equivalent = read_reasons(EQUIVALENT)
     if len(waived) > 2:
         sys.exit("at most two survivors may be waived")
-    subprocess.run(["make", "-C", str(ROOT), "model-lib", "pictures"], check=True, stdout=subprocess.DEVNULL)
+    for row in rows:
+        test = row["test"]
+        proof = ROOT / "syn" / "formal" / f"{test.partition(':')[2]}.sby"
+        if test not in BUILD_OF and not (test.startswith("formal:") and proof.exists()):
+            sys.exit(f"mutant {row['id']}: unknown test {test}")
+    subprocess.run(["make", "-C", str(ROOT), f"BUILD={BUILD}", "model-lib", "pictures"], check=True,
+                   stdout=subprocess.DEVNULL)
     chosen = [row for row in rows if row["unit"] in units and (not ids or row["id"] in ids)]
-    jobs = max(1, (os.cpu_count() or 2) // parallel)
-    with ThreadPoolExecutor(max_workers=parallel) as pool:
-        verdicts = list(pool.map(lambda row: run_one(row, timeout, jobs), chosen))
+    if not chosen:
+        sys.exit("no mutant chosen")
+
+    # Two cores per row, as many rows at once as the cores allow
+    parallel = max(1, cores // 2)
+    jobs = max(1, cores // parallel)
+    order = sorted(chosen, key=lambda row: -(COST.get(row["test"], 0) + 2 * (row["id"] in equivalent)))
+
+    # Each row is printed when it ends, so a long run can be followed
     killed = failed = 0
-    for row, verdict in zip(chosen, verdicts):
-        if verdict == "survived" and row["id"] in equivalent:
-            verdict = "survived, proved equivalent by eqy" if prove_equivalent(row, timeout) else \
-                "survived, eqy did not prove it equivalent"
-        if verdict == "killed" or verdict.endswith("proved equivalent by eqy"):
-            killed += 1
-        elif verdict == "survived" and row["id"] in waived:
-            verdict = f"survived, waived: {waived[row['id']]}"
-            killed += 1
-        else:
-            failed += 1
-        print(f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']}: {verdict}", flush=True)
+    with ThreadPoolExecutor(max_workers=parallel) as pool:
+        futures = {pool.submit(run_row, row, timeout, jobs, equivalent): row for row in order}
+        for future in as_completed(futures):
+            row = futures[future]
+            verdict, seconds = future.result()
+            if verdict == "killed" or verdict.startswith(("killed,", "proved equivalent")):
+                killed += 1
+            elif verdict.startswith("survived") and row["id"] in waived:
+                verdict = f"{verdict}, waived: {waived[row['id']]}"
+                killed += 1
+            else:
+                failed += 1
+            print(f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']} ({row['test']}, {seconds:.0f} s): "
+                  f"{verdict}", flush=True)
     print(f"{killed} passed, {failed} failed")
     return 1 if failed else 0
 
 
 def main():
+    global BUILD
     parser = argparse.ArgumentParser()
+    parser.add_argument("--build", default="build", help="build folder, as make's BUILD")
     sub = parser.add_subparsers(dest="command", required=True)
     sub.add_parser("draw")
     sub.add_parser("refresh")
     runner = sub.add_parser("run")
     runner.add_argument("--units", default=",".join(QUOTA))
     runner.add_argument("--ids", default="")
-    runner.add_argument("--timeout", type=int, default=1800)
-    runner.add_argument("--parallel", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    runner.add_argument("--timeout", type=int, default=1800, help="seconds per build, test or proof")
+    runner.add_argument("--jobs", type=int, default=os.cpu_count() or 2, help="cores for all rows together")
     args = parser.parse_args()
+    BUILD = (ROOT / args.build).resolve()
     if args.command == "draw":
         return draw()
     if args.command == "refresh":
         return refresh()
     ids = set(args.ids.split(",")) if args.ids else set()
-    return run(set(args.units.split(",")), ids, args.timeout, args.parallel)
+    return run(set(args.units.split(",")), ids, args.timeout, args.jobs)
 
 
 if __name__ == "__main__":

@@ -38,14 +38,18 @@ def parse_list(path, build):
     return tests
 
 
-def run_one(test, log_dir, default_timeout):
+def run_one(test, log_dir, default_timeout, coverage_dir):
     start = time.monotonic()
     log_path = os.path.join(log_dir, test["name"] + ".log")
     timeout = test["timeout"] or default_timeout
+    argv = test["argv"]
+    # One data file per test, so parallel runs never write the same file
+    if coverage_dir:
+        argv = argv + [f"+verilator+coverage+file+{os.path.join(coverage_dir, test['name'])}.dat"]
     # Output goes straight to the log, so a long run can be followed while it works
     with open(log_path, "w") as log:
         try:
-            result = subprocess.run(test["argv"], stdout=log, stderr=subprocess.STDOUT,
+            result = subprocess.run(argv, stdout=log, stderr=subprocess.STDOUT,
                                     timeout=timeout)
             code = result.returncode
             reason = None if code == 0 else f"exit code {code}"
@@ -89,6 +93,7 @@ def main():
     parser.add_argument("--filter", default="*", help="glob on test names")
     parser.add_argument("--set", default="test", help="run the tests of this set= only")
     parser.add_argument("--logs", help="log folder, build/logs by default")
+    parser.add_argument("--coverage", help="folder for one Verilator coverage file per test")
     args = parser.parse_args()
 
     tests = []
@@ -97,11 +102,18 @@ def main():
                   if t["set"] == args.set and fnmatch.fnmatch(t["name"], args.filter)]
     log_dir = args.logs or os.path.join(args.build, "logs")
     os.makedirs(log_dir, exist_ok=True)
+    if args.coverage:
+        os.makedirs(args.coverage, exist_ok=True)
 
+    # Tests with a longer time-out start first, so a long picture does not start last and hold up
+    # the whole list. Results are still printed in list order.
+    order = sorted(range(len(tests)), key=lambda i: -(tests[i]["timeout"] or 0))
     passed = failed = known = 0
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(run_one, test, log_dir, args.timeout) for test in tests]
+        futures = [None] * len(tests)
+        for i in order:
+            futures[i] = pool.submit(run_one, tests[i], log_dir, args.timeout, args.coverage)
         for future in futures:
             result = future.result()
             results.append(result)

@@ -1,12 +1,10 @@
 # Top-level testbench: Verilator build of tpz_top with its checkers, and the test list
 
-TOP_TB_DIR := $(BUILD)/top
-TOP_TB_BIN := $(TOP_TB_DIR)/obj/tpz_top_tb
-TOP_TB_RTL_F ?= -f $(RTL_F) -f $(CHK_F)
-TOP_MODEL_LIB ?= $(BUILD)/model/libtpzmodel.a
-TOP_MODEL_INC ?= $(CURDIR)/dv/model
 PICS_STAMP := $(BUILD)/pics/.stamp
 PERF_PICS_STAMP := $(BUILD)/pics/.perf-stamp
+TOP_MODEL_LIB ?= $(BUILD)/model/libtpzmodel.a
+TOP_MODEL_INC ?= $(CURDIR)/dv/model
+TOP_TB_RTL_F ?= -f $(RTL_F) -f $(CHK_F)
 TEST_JOBS ?= $(JOBS)
 
 # The generated model is large, so -O1 keeps the C++ build to a few minutes on two cores
@@ -14,6 +12,29 @@ TEST_JOBS ?= $(JOBS)
 TOP_TB_FLAGS := --cc --exe --build -j $(JOBS) --assert -Wno-fatal \
 	--x-assign unique --x-initial unique -O3 \
 	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+
+# Coverage build
+# With COVERAGE=1 the testbench counts lines, branches and cover points, and the test lists run
+# it from $(BUILD)/coverage, where {build}/top names it and {build}/pics links to the pictures.
+# One run of the list then serves as both make test-top and the data of make coverage.
+ifeq ($(COVERAGE),1)
+TOP_RUN_BUILD := $(BUILD)/coverage
+TOP_TB_FLAGS += --coverage-line --coverage-user
+TOP_COV_DATA := $(TOP_RUN_BUILD)/data
+else
+TOP_RUN_BUILD := $(BUILD)
+TOP_COV_DATA :=
+endif
+TOP_TB_DIR := $(TOP_RUN_BUILD)/top
+TOP_TB_BIN := $(TOP_TB_DIR)/obj/tpz_top_tb
+
+# $(call top_run,log folder,coverage folder or empty,extra arguments)
+define top_run
+$(if $(filter $(BUILD),$(TOP_RUN_BUILD)),,ln -sfn $(abspath $(BUILD))/pics $(TOP_RUN_BUILD)/pics)
+$(if $(2),rm -rf $(2))
+python3 dv/scripts/run_tests.py --build $(TOP_RUN_BUILD) --logs $(1) --jobs $(TEST_JOBS) \
+	$(if $(2),--coverage $(2)) $(3)
+endef
 
 .PHONY: test-top test-top-quick top-tb pictures perf
 test: test-top
@@ -39,16 +60,13 @@ $(TOP_TB_BIN): dv/tb/tb_top.cpp $(wildcard dv/tb/*.h) $(TOP_MODEL_LIB) $(wildcar
 		$(CURDIR)/dv/tb/tb_top.cpp
 
 test-top: $(TOP_MODEL_LIB) $(TOP_TB_BIN) $(PICS_STAMP)
-	python3 dv/scripts/run_tests.py --build $(BUILD) --logs $(TOP_TB_DIR)/logs \
-		--jobs $(TEST_JOBS) dv/tests/top_tests.txt
+	$(call top_run,$(TOP_TB_DIR)/logs,$(TOP_COV_DATA),dv/tests/top_tests.txt)
 
 # Short subset for mutant runs
 test-top-quick: $(TOP_MODEL_LIB) $(TOP_TB_BIN) $(PICS_STAMP)
-	python3 dv/scripts/run_tests.py --build $(BUILD) --logs $(TOP_TB_DIR)/logs-quick \
-		--jobs $(TEST_JOBS) dv/tests/top_quick_tests.txt
+	$(call top_run,$(TOP_TB_DIR)/logs-quick,$(if $(TOP_COV_DATA),$(TOP_COV_DATA)-quick),dv/tests/top_quick_tests.txt)
 
 # Whole 1080p and 2160p pictures against the 3,000-cycle target. They take far longer than the
 # test list, so they stay out of test and CI.
 perf: $(TOP_MODEL_LIB) $(TOP_TB_BIN) $(PICS_STAMP) $(PERF_PICS_STAMP)
-	python3 dv/scripts/run_tests.py --build $(BUILD) --logs $(TOP_TB_DIR)/logs-perf \
-		--jobs $(TEST_JOBS) --set perf dv/tests/top_tests.txt
+	$(call top_run,$(TOP_TB_DIR)/logs-perf,$(if $(TOP_COV_DATA),$(TOP_COV_DATA)-perf),--set perf dv/tests/top_tests.txt)

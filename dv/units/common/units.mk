@@ -9,14 +9,18 @@ unit_tb_rtl = rtl/pkg/tpz_pkg.sv $(wildcard rtl/if/*.sv) $(wildcard rtl/mem/*.sv
 unit_tb_deps = $(wildcard dv/model/*.h rtl/pkg/*.sv rtl/if/*.sv rtl/mem/*.sv rtl/$(1)/*) \
 	$(wildcard rtl/chk/tpz_$(1)_chk.sv rtl/chk/tpz_$(1)_bind.sv) $(UNIT_TB_COMMON)
 
+# Verilator's run-once code (constructors, initial values) is compiled at -O0, because -O2 costs
+# minutes there on the larger units. The per-cycle code and the testbench keep -O2.
+UNIT_TB_OPT := -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2"
+
 # $(call unit_tb_build,top,folder,jobs,model library,SV files,C++ files)
 define unit_tb_build
 @mkdir -p $(2)
 $(VERILATOR) --cc --exe --build -j $(3) --assert -Wno-fatal \
-	--x-assign unique --x-initial unique -O3 \
+	--x-assign unique --x-initial unique -O3 $(UNIT_TB_OPT) \
 	--top-module $(1) -Mdir $(2)/obj -o $(1) \
 	$(5) dv/units/common/tpz_cfg_loader.sv \
-	-CFLAGS "-O2 -std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/units/common" \
+	-CFLAGS "-std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/units/common" \
 	-LDFLAGS "$(abspath $(4))" \
 	$(addprefix $(CURDIR)/,$(6))
 endef

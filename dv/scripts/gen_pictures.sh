@@ -17,6 +17,10 @@ ramp="format=yuv420p10le,geq=lum='448+X+Y/2':cb='512+X/4':cr='512-Y/4'"
 saddle="format=yuv420p10le,geq=lum='512+X*Y/64':cb='512+X/8':cr='512-Y/8'"
 ripple="format=yuv420p10le,geq=lum='512+30*sin(X/4+Y/8)':cb='512+X/8':cr='512-Y/8'"
 
+# Sine stripes whose angle steps by pi/8 from one 4x4 block to the next in a scrambled order, so
+# NxN wins most 8x8 CUs and its PUs often keep the second candidate
+stripes="format=yuv420p10le,geq=lum='st(0,mod(trunc(X/4)*7+trunc(Y/4)*11+trunc(X/4)*trunc(Y/4),8)*PI/8);512+220*sin((X*cos(ld(0))+Y*sin(ld(0)))*1.7)':cb='512+2*X':cr='512-2*Y'"
+
 # name, size, lavfi source graph
 # Every random source has a fixed seed or fixed points, so the files are the same on every run
 test_pictures=(
@@ -39,10 +43,11 @@ test_pictures=(
   "ripple 256x128 color=size=256x128,$ripple"
   "mandel 200x120 mandelbrot=size=200x120"
   "mandel 256x192 mandelbrot=size=256x192:start_scale=0.03"
+  "stripes 256x192 color=size=256x192,$stripes"
+  "mandel 1920x1080 mandelbrot=size=1920x1080"
 )
 
 perf_pictures=(
-  "mandel 1920x1080 mandelbrot=size=1920x1080"
   "noise 3840x2160 color=size=3840x2160,$noise"
 )
 

@@ -2,6 +2,7 @@
 #pragma once
 
 #include <algorithm>
+#include <array>
 #include <cstdint>
 #include <string>
 #include <vector>
@@ -67,6 +68,7 @@ struct CuRecord {
   int chroma_index = 0;
   bool prev_flag[4] = {};
   int mode_index[4] = {};
+  bool root_split = false;
 };
 
 struct SyntaxView {
@@ -103,9 +105,12 @@ inline SyntaxView read_syntax(const std::vector<tpz::Beat>& packet) {
         view.cus.push_back(cu);
         break;
       }
-      case 3:
-        if (((beat >> 45) & 1) && ((beat >> 44) & 1)) ++view.coded_tu_splits;
+      case 3: {
+        bool split = ((beat >> 45) & 1) && ((beat >> 44) & 1);
+        view.coded_tu_splits += split;
+        if (((beat >> 46) & 7) == 0 && !view.cus.empty()) view.cus.back().root_split = split;
         break;
+      }
       case 4: {
         size_t size = size_t(1) << ((beat >> 55) & 7);
         ++view.residuals;
@@ -173,22 +178,27 @@ class ModeMap {
   ModeMap(uint32_t width, uint32_t height)
       : columns_(int(width / 4)), rows_(int(height / 4)), modes_(size_t(columns_) * rows_, 1) {}
 
-  // Records of one CTU in coding order; returns the mode of PU 0 of every CU
-  std::vector<int> decode(const std::vector<CuRecord>& cus, int ctu_x, int ctu_y) {
+  // Records of one CTU in coding order; returns the mode of PU 0 of every CU, and every PU's
+  // mode through pu_modes when given
+  std::vector<int> decode(const std::vector<CuRecord>& cus, int ctu_x, int ctu_y,
+                          std::vector<std::array<int, 4>>* pu_modes = nullptr) {
     std::vector<int> first_modes;
     for (const CuRecord& cu : cus) {
       int x = 64 * ctu_x + cu.x, y = 64 * ctu_y + cu.y;
       int size = 1 << cu.log2_size;
       int parts = cu.nxn ? 4 : 1;
       int pu_size = cu.nxn ? size / 2 : size;
+      std::array<int, 4> modes{};
       for (int pu = 0; pu < parts; ++pu) {
         int pu_x = x + pu_size * (pu & 1), pu_y = y + pu_size * (pu >> 1);
         int mode = pu_mode(pu_x, pu_y, cu.prev_flag[pu], cu.mode_index[pu]);
+        modes[size_t(pu)] = mode;
         if (pu == 0) first_modes.push_back(mode);
         for (int by = pu_y / 4; by < (pu_y + pu_size) / 4 && by < rows_; ++by)
           for (int bx = pu_x / 4; bx < (pu_x + pu_size) / 4 && bx < columns_; ++bx)
             modes_[size_t(by) * columns_ + bx] = mode;
       }
+      if (pu_modes) pu_modes->push_back(modes);
     }
     return first_modes;
   }

@@ -1,11 +1,13 @@
 // Top-level testbench for tpz_top, checked beat by beat against the C++ model
 #include <algorithm>
+#include <array>
 #include <chrono>
 #include <cmath>
 #include <cstdarg>
 #include <cstdint>
 #include <cstdio>
 #include <deque>
+#include <map>
 #include <memory>
 #include <random>
 #include <stdexcept>
@@ -18,6 +20,7 @@
 #include "apb_map.h"
 #include "axi_memory.h"
 #include "picture.h"
+#include "search_stats.h"
 #include "stream_sink.h"
 #include "syntax_view.h"
 #include "tpz_model.h"
@@ -74,6 +77,9 @@ struct PictureRun {
 
   // Candidate store entry of the 64x64 PU of every CTU, with --expect-second64
   std::vector<std::vector<int>> root_candidates;
+
+  // The model's decisions on the speculative paths, with --expect-min
+  tb::SearchStats search_stats;
 };
 
 struct Options {
@@ -91,6 +97,7 @@ struct Options {
   bool expect_second64 = false;
   int expect_guards = -1;
   int expect_tu_split = -1;
+  std::vector<std::pair<std::string, int>> expect_min;
   double period_budget = 0;
   double ctu_budget = 0;
   int progress = 0;
@@ -208,7 +215,9 @@ class Harness {
   void collect();
   void check_packet(int stream, const std::vector<tpz::Beat>& packet);
   void check_syntax(PictureRun& run, int cx, int cy, const std::vector<tpz::Beat>& packet);
-  void find_root_candidates(PictureRun& run);
+  std::vector<tpz::RoughCtu> rough_search(const PictureRun& run);
+  void find_root_candidates(PictureRun& run, const std::vector<tpz::RoughCtu>& rough);
+  void count_search_paths(PictureRun& run, const std::vector<tpz::RoughCtu>& rough);
   void finish_picture(PictureRun& run);
   void report();
   void summarize();
@@ -582,7 +591,11 @@ void Harness::push(PictureRun& run) {
     error("model returned %zu CTUs for picture 0x%04x, expected %d", run.expected.size(),
           config.pic_id, run.ctus);
   run.modes = std::make_unique<tb::ModeMap>(config.width, config.height);
-  if (options_.expect_second64) find_root_candidates(run);
+  if (options_.expect_second64 || !options_.expect_min.empty()) {
+    std::vector<tpz::RoughCtu> rough = rough_search(run);
+    if (options_.expect_second64) find_root_candidates(run, rough);
+    if (!options_.expect_min.empty()) count_search_paths(run, rough);
+  }
 
   bool refused = false;
   run.push_cycle = cycle_;
@@ -752,19 +765,37 @@ void Harness::check_syntax(PictureRun& run, int cx, int cy, const std::vector<tp
   }
 }
 
-// Rough search of the model, for the store entry of every CTU's 64x64 PU
-void Harness::find_root_candidates(PictureRun& run) {
+// Rough search of the model, for the candidate store entries of every CTU
+std::vector<tpz::RoughCtu> Harness::rough_search(const PictureRun& run) {
   const tb::Picture& picture = run.picture;
   tpz::Plane luma(int(picture.width), int(picture.height));
   for (size_t i = 0; i < picture.luma.size(); ++i)
     luma.samples[i] = tb::convert_sample(picture.luma[i], picture.planar8, run.spec.bd10);
-  std::vector<tpz::RoughCtu> rough =
-      tpz::rough_search_picture(run.config, tables_[run.config.bank], luma);
+  return tpz::rough_search_picture(run.config, tables_[run.config.bank], luma);
+}
+
+void Harness::find_root_candidates(PictureRun& run, const std::vector<tpz::RoughCtu>& rough) {
   for (const tpz::RoughCtu& ctu : rough) {
     const tpz::RoughPu& root = ctu.pus[0];
     std::vector<int> modes;
     if (root.searched) modes.assign(root.modes.begin(), root.modes.begin() + root.count);
     run.root_candidates.push_back(modes);
+  }
+}
+
+// Read from the model's packets, so the counts describe the stimulus and not the design
+void Harness::count_search_paths(PictureRun& run, const std::vector<tpz::RoughCtu>& rough) {
+  tb::ModeMap modes(run.config.width, run.config.height);
+  int columns = int((run.spec.width + 63) / 64);
+  for (size_t k = 0; k < run.expected.size() && k < rough.size(); ++k) {
+    tb::SyntaxView view = tb::read_syntax(run.expected[k].syn);
+    std::vector<std::array<int, 4>> pu_modes;
+    modes.decode(view.cus, int(k) % columns, int(k) / columns, &pu_modes);
+    try {
+      run.search_stats.add(tb::search_stats(view, pu_modes, rough[k], run.spec.search));
+    } catch (const std::exception& failure) {
+      error("model picture 0x%04x CTU %zu: %s", run.config.pic_id, k, failure.what());
+    }
   }
 }
 
@@ -939,6 +970,17 @@ void Harness::summarize() {
     error("%d transform splits coded, expected none", tu_splits);
   if (options_.expect_second64 && !second64_wins_)
     error("no 64x64 CU took the second candidate of its store entry");
+
+  if (!options_.expect_min.empty()) {
+    tb::SearchStats total;
+    for (const PictureRun& run : runs_) total.add(run.search_stats);
+    std::printf("measure: %s\n", total.text().c_str());
+    std::map<std::string, int> counts = total.named();
+    for (const auto& [name, least] : options_.expect_min)
+      if (counts.at(name) < least)
+        error("model took the path %s %d times, expected at least %d", name.c_str(),
+              counts.at(name), least);
+  }
 }
 
 // Seed and settings of a --random run, each picture as the --pic that repeats it
@@ -1012,6 +1054,7 @@ void Harness::restart() {
     run.coded_tu_splits = 0;
     run.modes.reset();
     run.root_candidates.clear();
+    run.search_stats = tb::SearchStats();
   }
 }
 
@@ -1308,6 +1351,14 @@ Options parse_options(int argc, char** argv) {
     else if (arg == "--expect-flat") options.expect_flat = true;
     else if (arg == "--expect-second64") options.expect_second64 = true;
     else if (arg == "--expect-tu-split") options.expect_tu_split = std::stoi(value());
+    else if (arg == "--expect-min") {
+      std::map<std::string, int> counters = tb::SearchStats().named();
+      for (const std::string& field : split(value(), ',')) {
+        auto [name, least] = key_value(field);
+        if (!counters.count(name)) throw std::runtime_error("--expect-min has no counter " + name);
+        options.expect_min.push_back({name, std::stoi(least)});
+      }
+    }
     else if (arg == "--period-budget") options.period_budget = std::stod(value());
     else if (arg == "--ctu-budget") options.ctu_budget = std::stod(value());
     else if (arg == "--progress") options.progress = std::stoi(value());

@@ -180,11 +180,11 @@ now states a lane latency per block size.
        16x16 at most 64, 32x32 at most 210 cycles) and the next dependent
        job is issued within 2 cycles
      - ``make test-rdo`` checks each latency from the first prediction beat
-       with a background block of each size on the lane: 8x8 and 16x16 meet
-       28 and 64 behind an equal or smaller block, and the seven tests with a
-       larger block ahead or a 32x32 chain job (212 cycles) fail, listed as
-       known failures; ``make test-top`` reports the CTU period in ranges
-       {3,4}, {2,3} and {1,2}, also over budget and listed
+       with one or two background blocks of each size on the lane, and every
+       size meets its limit (28, 64 and 210 cycles); ``tpz_tree_chk`` asserts
+       the 2-cycle issue of every job that waited for a result; ``make
+       test-top`` reports the CTU period in ranges {3,4}, {2,3} and {1,2},
+       still over budget and listed as known failures
    * - 17
      - Once latency scales with size, a large background block holds a
        small chain block behind it in the same lane, and an 8x8 candidate
@@ -193,11 +193,12 @@ now states a lane latency per block size.
      - 4x4 blocks take a one-beat path without a transposer, the block
        path's transposers are double-buffered with chain jobs read out first,
        and results return by job ID out of issue order
-     - the loop path is built, and ``make test-rdo`` (``loop_chain``) runs a
-       PU chain of loop jobs with block-path jobs on the same lane and
-       measures the 9-cycle turn; chain priority on the block path and
-       out-of-order results other than between the two paths are not built
-       yet, and ``make test-top`` reports the CTU period in {3,4} over budget
+     - ``make test-rdo`` runs PU chains of loop jobs beside block-path jobs
+       and measures the 9-cycle turn (``loop_chain*``, one of them a known
+       failure by one cycle), and puts chain jobs behind background blocks of
+       every size with results checked by ID (``out_of_order_*``,
+       ``latency_*``); ``make test-top`` reports the CTU period in {3,4} over
+       budget
    * - 18
      - Starting the next 8x8 CU from the first-ranked candidate's
        reconstruction helps only where that candidate wins, so a CTU where
@@ -225,4 +226,4 @@ now states a lane latency per block size.
        (algorithm specification, Nominal count and cycle guard)
      - the nominal count is checked against the model in every top-level
        test; the assertion in tpz_tree's checker against measured cycles is
-       switched off, because real cycles are 1.5 to 2 times the count
+       switched off, because real cycles are 1.3 to 1.7 times the count

@@ -289,32 +289,41 @@ Block pipeline
 ~~~~~~~~~~~~~~
 
 A beat is 16 samples: a whole 4x4 block, two rows of an 8x8 block, a row of a
-16x16 block or half a row of a 32x32 block. Blocks of 8x8 and up go through
-the long pipeline: prediction with the original read, residual, forward row
-pass, transposer, forward column pass, quantization (rate and level scratch
-write branch off here), dequantization, inverse column pass, transposer,
-inverse row pass and reconstruction with SSE. The row and column passes handle
-two 8-point lines, one 16-point line or half a 32-point line. A 32-point line
-takes two beats, which we fold into an even half for the 16-point unit and an
-odd half with its own products, so 32x32 coefficients leave the column pass as
-even rows then odd rows of each column.
+16x16 block or half a row of a 32x32 block. Blocks of 8x8 and up go through the
+long pipeline: prediction with the original read, residual, forward row pass,
+transposer, forward column pass, quantization (rate and level scratch write
+branch off here), dequantization, inverse column pass, transposer, inverse row
+pass and reconstruction with SSE. The row and column passes handle two 8-point
+lines, one 16-point line or half a 32-point line. A 32-point line takes two
+beats, which we fold into an even half for the 16-point unit and an odd half
+with its own products, so 32x32 coefficients leave the column pass as even rows
+then odd rows of each column. The two beats of a 32-point line must follow each
+other, and they leave each pass one cycle later than a narrower beat would.
 
-A 4x4 block on the block path is one beat and needs no transposer. It takes
-the short path (``tpz_rdo_short``) in place of the four long passes, where one
-unit runs both forward passes in two cycles and another both inverse passes,
-with the turn between the passes done by wiring. Quantization, dequantization,
-rate and reconstruction are shared with the long pipeline.
+A 4x4 block on the block path is one beat and needs no transposer. It takes the
+short path (``tpz_rdo_short``) in place of the four long passes, where one unit
+runs both forward passes in two cycles and another both inverse passes, with
+the turn between the passes done by wiring. Quantization, dequantization, rate
+and reconstruction are shared with the long pipeline. Its prediction and
+original go down a seven-stage delay line to the reconstruction, while those of
+longer blocks wait in a RAM until the inverse row pass hands back their
+residual.
 
 The transposers keep element ``(a, c)`` in one of sixteen banks chosen so that
-a row beat and a column beat each touch every bank once:
-``{a[0], (a + c)[2:0]}`` (8x8), ``(a + c) mod 16`` (16x16) and
-``(a + c/2) mod 16`` (32x32). A block is read out from the cycle its last beat
-is written. A bank returns the old word when it is read and written at the
-same address, so that first read takes the elements of the last beat from a
-bypass register instead. The second buffer takes the next block meanwhile.
+a row beat and a column beat each touch every bank once: ``{a[0], (a +
+c)[2:0]}`` (8x8), ``(a + c) mod 16`` (16x16) and ``(a + c/2) mod 16`` (32x32).
+A block takes one bank entry per beat, so an 8x8 block needs 4 entries of every
+bank and a 32x32 block 64. Each bank has 256 entries, split into a ring of 192
+for background blocks and a ring of 64 for chain blocks (see below). Background
+blocks take ring room in order when their prediction starts and give it back
+when their last beat has been read, so up to eight background blocks, at most
+three of them 32x32, can be in a transposer at once. A bank returns the old
+word when it is read and written at the same address, so a read of the beat
+being written takes it from a bypass register instead.
 
-Every stage has a fixed latency for a block size and nothing stalls once a job
-is taken.
+Every stage has a fixed latency for a block size. A chain job sees exactly
+these latencies, and a background block may wait before its prediction and
+before each transposer read.
 
 ==========================================  ======
 Stage                                       Cycles
@@ -330,19 +339,101 @@ short path, forward or inverse              2
 each pass of a 32-point line                +1
 ==========================================  ======
 
-The block path spaces its accepts so that the beats of two of its jobs never
-meet: after a job of ``n`` beats at cycle ``s``, a job of ``n'`` beats is taken
-at ``s' >= s + n`` and ``s' + 2n' + E' >= s + 3n + E``. ``E`` is 4 for a 32x32
-block, -10 for a 4x4 block (the cycles its short path saves) and 0 otherwise.
-Same-size jobs therefore follow at one per ``n`` cycles (a 4x4 every cycle, a
-32x32 every 64), and a small job after a large one waits until the large one
-has passed its second transposer. For example, a 4x4 block-path job after an
-8x8 job is taken 20 cycles later. Loop jobs do not count in this rule.
-
-A 4x4 luma job on the block path may also splice and substitute its
-references like a loop job (see below). Since nothing on the block path waits
+A 4x4 luma job on the block path may also splice and substitute its references
+like a loop job (see below). Since nothing on the block path waits for a splice
 after the accept, such a job is taken only once every block it splices from is
 reconstructed.
+
+Chain priority
+~~~~~~~~~~~~~~
+
+tpz_tree sets ``chain`` on a job that a later job of the same hypothesis waits
+for. A chain job runs through the block path as if the lane were free. Its
+beats pass the prediction and the two transposer reads at cycles that are fixed
+when it is taken, and background blocks (``chain`` clear) fill the other
+cycles. Nothing that is already in flight ever holds a chain job up, so the 8x8
+and 16x16 chains meet their 28 and 64 cycles behind a background block of any
+size. For example, a chain 8x8 job taken three cycles after a background 32x32
+block has its first beat 4 cycles later, in the middle of the 32x32 prediction.
+The 32x32 block stops predicting for the four chain beats, both blocks fill the
+first transposer side by side, the chain block is read out as soon as its last
+beat is in and its result comes back 28 cycles after its first beat, about 190
+cycles ahead of the 32x32 block.
+
+The prediction unit has a generator for chain jobs and one for background jobs,
+plus a spare register that takes the next background job so that background
+blocks follow each other without a gap. Each transposer read side has the same
+two classes. A chain block is read from the cycle its last beat is written, and
+background blocks are read in order in any cycle the schedule leaves them. A
+chain 32x32 block is read from the first transposer two cycles before its last
+beat is in, because its first column beat needs only rows 0 to 15 and its
+second takes the row beat written in the same cycle from the bypass. This saves
+the two cycles that bring the 32x32 chain to 210.
+
+A chain job taken in cycle ``a`` with ``n`` beats is read at these cycles:
+
+==================  ==================  ======================
+Block               First transposer    Second transposer
+==================  ==================  ======================
+4x4                 ``a + 2`` (slot)    ``a + 7`` (slot)
+8x8 and 16x16       ``a + n + 6``       ``a + 2n + 15``
+32x32               ``a + n + 5``       ``a + 2n + 16``
+==================  ==================  ======================
+
+``tpz_rdo_sched`` marks these cycles in one mask per transposer when it takes
+the job, 136 and 210 cycles ahead. A 4x4 job has no transposer reads, so we
+mark the cycles in which its beat meets the column pass output and the row pass
+output instead. The background read of each transposer and the background 4x4
+beats then keep clear of the marks:
+
+* A background beat is never read in a marked cycle or next to one. Around the
+  marks of the first transposer two cycles stay clear, because a wide beat
+  leaves both the column pass and the inverse column pass a cycle late and so
+  arrives at the second transposer two cycles after a narrow beat read with
+  it.
+* A narrow beat is never read in the cycle after a wide one, and in the first
+  transposer not in the two cycles after.
+* Both beats of a 32-point line are read together, and the first is read only
+  if the next two cycles carry no mark (three in the first transposer).
+* A background 4x4 beat is predicted only if its column pass slot and its row
+  pass slot are free. Column reads make way for a 4x4 beat predicted in the
+  same cycle, and row reads check the 4x4 beats already predicted.
+
+The same rules hold at the prediction. The chain generator always issues, and
+the background generator does not start a 32-point line while a chain job is
+loaded, being taken or ready to be taken, so a chain block never has to wait
+for a pair to finish.
+
+A chain job is taken when its marks and the two cycles around them are free,
+the chain rings of both transposers and the chain half of the prediction store
+have room for it and a chain context is free. A chain job of ``n`` beats also
+lets the next chain job in only ``n + 1`` cycles later, so that the chain
+generator is free and a narrow beat never follows a wide one. Chain jobs that
+depend on each other meet these conditions easily, because each one is offered
+only after the result of the one before. A background job is taken when a
+background context is free and the spare register will be empty when its setup
+is done. Its block then starts predicting once the background ring of the first
+transposer and the background half of the prediction store have room, and it is
+read from the first transposer once the background ring of the second
+transposer has room.
+
+A job that can finish ahead of an earlier one would have its scratch words
+overwritten by that job. So a chain job waits while a background job of the
+same scratch buffer and component is in flight, and a 4x4 job waits while a
+larger job of either class does. The scratch slots of tpz_tree put a chain
+candidate and the background candidates beside it in different buffers, so the
+first wait is rare.
+
+====================================  =======================  ===================
+Storage per lane                      Size                     Form
+====================================  =======================  ===================
+transposer banks, two transposers     2 x 16 x 256 x 16 bits   wrappers of 4,096
+                                                               bits, flops in
+                                                               synthesis
+prediction and original store         384 x 320 bits           wrapper, macros
+4x4 delay line                        7 x 320 bits             flops
+generators and spare register         3 x about 1,700 bits     flops
+====================================  =======================  ===================
 
 4x4 loop
 ~~~~~~~~
@@ -395,20 +486,25 @@ with ``avail = 5'b00110`` the below-left unit takes ``refs[4]``, and the above
 and above-right units take ``refs[8]``. Splice and ``avail`` are ignored for
 chroma jobs.
 
-The loop store holds 8 slots per lane, each one 4x4 word of 16 samples and
-16 levels in raster order, 3,328 flop bits in all. A slot is marked pending
-from the cycle a loop job naming it is taken until that job's reconstruction
-is written, and only the newest job of a slot clears the mark. Each lane shows
-the other its slots' ready bits and edges on ``loop_link_t``, with a slot
-being written in the current cycle already shown as ready with the new edges.
+The loop store holds 16 slots per lane, each one 4x4 word of 16 samples and 16
+levels in raster order. Slots 0 to 7 take NxN PUs and slots 8 to 11 the
+transform split trial of an 8x8 CU. The samples (2,560 bits) are flops, because
+the edges of every slot are shown to both lanes in every cycle. The levels
+(4,096 bits) are read only by commits and sit in a RAM wrapper of 16 words. A
+slot is marked pending from the cycle a loop job naming it is taken until that
+job's reconstruction is written, and only the newest job of a slot clears the
+mark. Each lane shows the other its slots' ready bits and edges on
+``loop_link_t``, with a slot being written in the current cycle already shown
+as ready with the new edges.
 
 A loop job reads its original through the lane's cache port in a cycle the
-block path leaves free. The block path has priority there, because it never
-stalls. While a block is in its prediction beats (4, 16 or 64 cycles for 8x8,
-16x16 and 32x32), the loop path asks the other lane over ``loop_link_t`` to
-read for it instead. The other lane lends its port in any cycle neither of its
-own paths reads, and passes the samples back a cycle later. The 9-cycle turn
-can therefore only slip when both lanes are predicting blocks at once.
+block path leaves free. The block path has priority there, because a chain beat
+must never wait. While a block is in its prediction beats (4, 16 or 64 cycles
+for 8x8, 16x16 and 32x32), the loop path asks the other lane over
+``loop_link_t`` to read for it instead. The other lane lends its port in any
+cycle neither of its own paths reads, and passes the samples back a cycle
+later. The 9-cycle turn can therefore only slip when both lanes are predicting
+blocks at once.
 
 Results
 ~~~~~~~
@@ -416,17 +512,22 @@ Results
 The two paths merge at the result port. The block path goes first, and a loop
 result waits in a queue of 16 contexts, one per loop job taken and not yet
 returned, so loop jobs beyond 16 in flight are not taken. Block results leave
-in block issue order and loop results in loop issue order, so results of the
-two paths may pass each other and tpz_tree matches them by ID. A result that
-is not taken keeps the port until it is. The last scratch write of a
-block-path job lands at the end of the first cycle its result is valid, and a
-loop job's word is in the loop store from the cycle before its result.
+in the order they finish, which puts a chain result ahead of the background
+blocks it overtook, and loop results leave in loop issue order. tpz_tree
+matches every result by its ID. A result that is not taken keeps the port until
+it is. The block path has 16 contexts for background jobs and 16 for chain
+jobs, and a context is given back when its result is taken. The last scratch
+write of a block-path job lands at the end of the first cycle its result is
+valid, and a loop job's word is in the loop store from the cycle before its
+result.
 
-The table gives the cycles to the result with the result port ready, as
-``make test-rdo`` measures them. Every job taken on a free lane with its
-sources ready has its first prediction beat ``LaneFirstBeat`` (4) cycles after
-the accept, on either path, and ``tpz_rdo_pkg`` keeps these figures as
-``LaneLatency4x4`` to ``LaneLatency32x32``.
+The table gives the cycles from the first prediction beat to the result of a
+chain job or of any job on a free lane, with the result port ready, as
+``make test-rdo`` measures them. A job taken on a free lane with its sources
+ready has its first prediction beat ``LaneFirstBeat`` (4) cycles after the
+accept on either path, and a chain job does so with background blocks in flight
+too. ``tpz_rdo_pkg`` keeps the figures as ``LaneLatency4x4`` to
+``LaneLatency32x32``.
 
 =================  =====  ===============  ===============
 Block              Beats  From first beat  From job accept
@@ -434,13 +535,12 @@ Block              Beats  From first beat  From job accept
 4x4, either path   1      9                13
 8x8                4      28               32
 16x16              16     64               68
-32x32              64     212              216
+32x32              64     210              214
 =================  =====  ===============  ===============
 
-The 8x8 and 16x16 figures meet the 28 and 64 cycles that the schedule needs
-for dependency chains, and 32x32 is 2 cycles over 210. Chain jobs are not yet
-read out ahead of background blocks on the block path, so a chain job behind a
-large block still waits for the spacing rule above.
+These meet the 28, 64 and 210 cycles that the schedule needs for dependency
+chains. A background job takes at least as long and returns when the chain jobs
+around it let it through.
 
 Scratch and commits
 ~~~~~~~~~~~~~~~~~~~
@@ -455,6 +555,7 @@ block instead, in one cycle. A commit is taken when the lane's previous commit
 has issued its last read, so commits of a lane finish in order, loop commits
 included, and a commit reads from the cycle after it is taken, so one taken
 with the result or later sees the job's data.
+
 
 Final store
 -----------
@@ -506,13 +607,32 @@ and compares J in rank order, taking each entry as soon as the results of its
 slot are back. No step waits for jobs that its decision does not need.
 
 * 2Nx2N luma (``tpz_tree_luma``). The first step carries every luma candidate
-  of the first block of size ``L`` and the first sub-block of the transform
-  split trial. Each later sub-block goes out as soon as the result before it
-  returns, and the next block starts once the luma results of this block are
-  back.
+  of the first block of size ``L`` and the sub-blocks of the transform split
+  trial. The trial is the longest chain of the step, so its first sub-block
+  goes out ahead of the candidates. Only the first-ranked candidate's blocks
+  and the trial's sub-blocks are chain jobs, and the other candidates go as
+  background blocks. Above 8x8 a sub-block is a block-path job that reads the
+  one before it from slot 3's map. We offer it while that one is still in
+  flight, and ``tpz_tree_lanes`` holds it until the result is back. Only one
+  sub-block is held at a time, so the lanes' pool stays open to other
+  requests. The next block of size ``L`` starts once the luma results of this
+  block are back, because the first-ranked candidate's next block is
+  predicted from the form that its split decision chose.
+* Split trial of an 8x8 CU. The four 4x4 sub-blocks are loop jobs on the
+  lane of slot 3 (lane 1), sub-block ``b`` in loop slot ``TrialLoopSlot + b``
+  (8 to 11), so they never meet the NxN PUs in loop slots 0 to 7. Each later
+  sub-block splices its units inside the CU from the sub-blocks before it, as
+  the NxN PUs do, and is offered as soon as the one before it is taken, so
+  the chain runs at the loop's 9-cycle turn. For example, sub-block 3 takes
+  its left unit from slot 10, its corner from slot 8 and its above unit from
+  slot 9, while its below-left and above-right units lie later in z-scan
+  order and are substituted. The trial's jobs are not speculative, so their
+  edges still go into slot 3's map through the normal result writes. A chosen
+  split sets all four ``split`` bits of the CU, and the finalize commits it
+  from the loop store as four 4x4 words.
 * 2Nx2N chroma (``tpz_tree_chroma``). The candidates go in two groups, four
   candidates and then the last one, each candidate with its Cb and Cr blocks
-  on one lane. The next chroma block of a group waits only for the group's own
+  on one lane. The next chroma block of a group waits for the group's own
   results. The chroma needs the luma winner's mode and, above 8x8, its split.
   Where the blocks do not depend on the split (8x8 CUs, 16x16 CUs without the
   split trial, and any CU with one candidate and no trial), we start the
@@ -520,24 +640,67 @@ slot are back. No step waits for jobs that its decision does not need.
   wins, the chroma runs again in the winner's mode once the first run is
   done, and the first run's results are dropped. 32x32 and 64x64 CUs with
   more than one candidate wait for the winner, because their chroma would
-  hold up the luma candidates in the lanes.
-* NxN (``tpz_tree_nxn``). The PUs take one step each, with both candidates
-  side by side. Every candidate is a loop job, which writes its levels and
-  samples into a slot of its lane's loop store rather than into a scratch
-  buffer. A candidate on scratch slot ``s`` runs on lane ``s[0]`` in loop slot
-  ``{s[1], PU}``, so the eight jobs of one CU never share a loop slot. The
-  scratch slot still names the candidate's accumulator and edge map. The
-  units of the next PU that lie inside the CU are spliced from the winners'
-  loop slots, so they need no edge map write and gather. We send a 4x4 luma
-  loop job with its references unsubstituted and one avail bit per reference
-  unit (below-left, left, corner, above and above-right), and the lane
-  substitutes them. A winning NxN hypothesis is
-  committed from the loop stores with ``from_loop``. The 2Nx2N chroma runs
-  beside the PUs. The NxN chroma needs only the mode of PU 0 and the
-  references outside the CU, so it starts as soon as PU 0 is decided and the
-  2Nx2N chroma is done, and runs beside PUs 1 to 3. When PU 0 takes the 2Nx2N
-  luma mode, the NxN chroma would code the same 4x4 blocks in the same modes,
-  so it takes the 2Nx2N chroma result as it is.
+  hold up the luma candidates in the lanes. Every chroma job is a background
+  job, so a lane reads the luma chains out ahead of it.
+* NxN (``tpz_tree_nxn``). Every candidate of a PU is a 4x4 loop job, which
+  writes its levels and samples into a slot of its lane's loop store rather
+  than into a scratch buffer. Candidate a always runs on lane 0 and candidate b
+  on lane 1. The J comparison of a PU takes too long to sit inside the 4x4
+  loop, so we speculate. As soon as the lanes have taken a PU's jobs, we offer
+  the next PU twice, once spliced from candidate a of the current PU (branch A)
+  and once from candidate b (branch B). The four jobs go in the order a from A,
+  b from A, a from B and b from B, so each lane gets its two on consecutive
+  requests. When the current PU is decided, the branch built on the loser is
+  dropped. A job of branch ``r`` of PU ``k`` writes loop slot ``{k, r}`` of its
+  lane, so the 14 jobs of a CU never share a slot. PU 0 has branch A only, and
+  a PU whose predecessor has one candidate has one branch.
+
+  Only the PU directly before is speculated. PU ``k`` is offered once PU
+  ``k - 2`` is decided, because that decision says which branch of PU
+  ``k - 1`` survives and therefore which slot PU ``k`` splices from. Every
+  unit inside the CU is spliced, so the PUs read no slot map:
+
+  ====  ======================  ==============================
+  PU    Unit from PU ``k - 1``  Units from earlier winners
+  ====  ======================  ==============================
+  0     none                    none
+  1     left                    none
+  2     above-right             above (PU 0)
+  3     left                    above (PU 1), corner (PU 0)
+  ====  ======================  ==============================
+
+  Every NxN job is speculative (``spec``), so tpz_tree_acc skips it and the
+  lanes write none of its edges. The NxN unit keeps the SSE, rate and coded
+  block flag of each result by lane and loop slot, with a count of the jobs
+  in flight on every slot. Loop results of a lane return in issue order, so
+  a late result of the previous CU on the same slot always comes before ours,
+  and an entry is complete once its count is back to zero. Before PU 0 goes
+  out we wait until no job of the previous CU is in flight, because PU 0
+  reuses slots that such a job may still splice from. J is computed for each
+  candidate of the PU being decided as soon as its result is taken, straight
+  from ``done``, and candidate b wins only with a strictly lower J.
+
+  The winner's held edges are then written into slot 3's luma map through the
+  loop edge port of tpz_tree_lanes, and finalize copies that map into the
+  final map as for any hypothesis. A winning NxN hypothesis is committed from
+  the loop stores with ``from_loop``, PU ``k`` from slot ``{k, r}`` of the
+  winner's lane. Slot 3's luma map is free because the transform split is
+  never tried in a CU with an NxN hypothesis, and the NxN jobs use no scratch
+  buffer. The NxN unit therefore starts on CU entry beside the 2Nx2N luma.
+  The 2Nx2N luma keeps the MPMs it
+  read on entry, because the mode map lookup follows the PU being decided
+  while the NxN unit runs.
+
+  The 2Nx2N chroma runs beside the PUs. The NxN chroma needs only the mode of
+  PU 0 and the references outside the CU. It starts once PU 0, the 2Nx2N luma
+  and the 2Nx2N chroma are decided, and runs beside PUs 1 to 3. When PU 0
+  takes the 2Nx2N luma mode, the NxN chroma would code the same 4x4 blocks in
+  the same modes, so it takes the 2Nx2N chroma result as it is.
+
+The evaluation has one request port, taken in this order: luma chain jobs,
+NxN PUs, chroma, and last the luma candidates that no later job waits on. In
+an 8x8 CU the chroma is a longer path than the second and third luma
+candidates, so it goes first.
 
 For an 8x8 CU with both hypotheses the order is therefore:
 
@@ -547,14 +710,25 @@ Work                        Starts after
 2Nx2N luma, 3 candidates    CU entry
 2Nx2N chroma                CU entry, again after the luma winner if
                             the first candidate loses
-PU 0                        2Nx2N luma winner
-PU 1, 2 and 3               PU before it
-NxN chroma                  PU 0 and the 2Nx2N chroma
+NxN PU 0                    CU entry, once the previous CU's NxN jobs
+                            are back
+NxN PU 1                    PU 0 taken
+NxN PU 2                    PU 1 taken and PU 0 decided
+NxN PU 3                    PU 2 taken and PU 1 decided
+NxN chroma                  PU 0, the 2Nx2N luma and the 2Nx2N chroma
 2Nx2N against NxN           PU 3 and the NxN chroma
 ==========================  ==========================================
 
-The NxN PUs cannot start beside the 2Nx2N luma, because three 2Nx2N
-candidates (the default ``RDO_COUNT[3]``) leave only one free slot.
+A PU's decision is in the NxN unit's registers 14 cycles after its first
+prediction beat when its results leave the lanes at once: 9 to the result, 1
+to take it, 3 for J and 1 for the compare. PU ``k + 2`` has its first beat 7
+cycles later, 21 after that of PU ``k`` against the 18 of two 9-cycle loops.
+With the result port shared by the four jobs of a PU, a traced simulation of
+one 64x64 noise CTU at depths 3 and 4 (a one-off run, not a make target)
+showed about 11 cycles per PU from the decision of PU 0 to that of PU 3, and
+63 to 68 cycles from CU entry to the last PU edge write. The CU took about
+150 cycles there, because the two chroma runs go one after the other in
+``tpz_tree_chroma`` (about 80 and 55 cycles).
 
 J is computed in a pipeline (``tpz_tree_rdcost``). The 28x24 product of lambda
 and rate is built from four 14x12 partial products, and the ``>> 12`` applies
@@ -575,8 +749,7 @@ Role                         Slot
 first luma candidate         0, with its chosen split forms copied in
 second and third candidate   1 and 2
 transform split trial        3
-NxN PU candidates            the two lowest slots that do not hold
-                             the 2Nx2N luma winner
+NxN PU winners' edges        slot 3's luma map, no scratch buffer
 chroma candidates            every slot but the current best and
                              the held 2Nx2N chroma winner
 ===========================  =====================================
@@ -631,6 +804,79 @@ in the cycle it arrives and writes its destination in the next. A bank returns
 a word written in its read cycle in place of the RAM's old word, so a request
 sees every write and copy presented before its own cycle, as it did when the
 maps were flops.
+
+Issue
+~~~~~
+
+``tpz_tree_lanes`` turns a request of the evaluation into a lane job. The
+edges of a result go to the maps in the cycle the result is taken, so they are
+written in the next cycle and a request in that cycle already reads them. The
+maps return the references one cycle after the request, and from there the
+job goes through substitution straight into its lane's register. A request in
+cycle ``r`` therefore puts its job on the lane port in ``r + 2`` when the lane
+register is free.
+
+The evaluation may also offer a request before the jobs that write its
+references have returned. In the request cycle we compare every reference unit
+with the jobs in flight. A unit is stale when a non-speculative job of the same
+component writes it (the bottom row of the job for a unit read as an above
+unit, its right column for a left unit, either one for the corner) into the
+map the unit is read from. The final map is written only by copies, and units
+spliced from the loop stores are not read from a map, so neither can be stale.
+Speculative jobs write no map and are never a source. The job that returns in
+the request cycle counts as in flight, because its edges land one cycle too
+late for the read.
+
+A request with stale units goes into a pool with its gathered references. For
+every stale unit the entry keeps the ID of its writer and the position of the
+unit in that job's bottom row or right column. The result taken in cycle ``t``
+is registered, and in ``t + 1`` it replaces every stale unit it writes, in the
+pool and in the gather stage alike. An entry whose last stale unit is replaced
+in ``t + 1`` goes through substitution into its lane register in the same
+cycle.
+
+===============================================  ===========
+Step                                             Cycle
+===============================================  ===========
+last writer's result taken, edges to the maps    ``t``
+result registered, stale units replaced,
+substitution, job into the lane register         ``t + 1``
+job valid on the lane port                       ``t + 2``
+===============================================  ===========
+
+One job a cycle goes to a lane register. The oldest pool entry that has no
+stale unit left and whose lane register is free goes first, and a gathered
+request without stale units goes straight on when no entry is ready. A held
+entry therefore never holds up the requests behind it, with two exceptions. A
+loop job does not pass an earlier loop job that it splices from, and a
+splicing job waits while its source is still offered on a lane port and not
+taken, because the lane must take the source first.
+
+===================  =====================================================
+Register             Contents
+===================  =====================================================
+flight table         16 entries under the job ID: CBF index, component,
+                     slot, block, loop slot and the speculative flag
+gather stage         the request, its ID, its stale units and their writers
+pool                 3 entries: the request, its ID, references by unit,
+                     avail bits, stale units, writers and chunk positions
+returned result      ID, bottom row and right column of the last result
+lane registers       one job per lane
+===================  =====================================================
+
+A request is taken only while the pool keeps an entry for it, because its
+references are read once. With three entries, two held requests still leave
+room for the requests behind them. Two jobs in flight must never write the
+same unit of one map, because a stale unit remembers one writer.
+
+``tpz_tree_chk`` keeps its own table of the pending edge writes and checks
+three rules. A job never reaches its lane register while a result it depends on
+is still out (``a_issue_after_writers``). A dependent job goes to its lane
+register in the cycle after its last result unless its lane register is held
+or another job goes in that cycle (``a_issue_delay``), so the issue delay from
+the result to the job on the lane port is 2 cycles. No unit has two writers in
+flight (``a_one_writer``). At the end of a run the checker prints how many jobs
+waited for a result and the longest issue delay it saw.
 
 A copy moves only the bottom row and right column of its region. A later job
 reads a decided region only through those units, because any other unit of
@@ -695,13 +941,13 @@ to its last result.
 ======================  =======  ======  =======  ===================================
 Depth range, split      Budget   Period  Nominal  Test
 ======================  =======  ======  =======  ===================================
-{0,1}, split on         1,280    5,545   3,010    ``second_candidate_64x64``
-{1,2}, split on         2,016    5,834   3,202    ``cycles_target_noise_depth12``
-{1,2}, split on         2,016    5,011   3,202    ``tu_split_on`` (fractal, QP 27)
-{1,2}, split off        2,016    3,913   2,880    ``tu_split_off`` (fractal, QP 27)
-{2,3}, split on         2,600    7,278   3,764    ``cycles_target_noise_depth23``
-{3,4}, split on         2,368    6,860   4,633    ``cycles_target_noise_depth34``
-reset range, split on   2,900    6,761   3,987    ``cycles_target_noise_reset``
+{0,1}, split on         1,280    4,450   3,010    ``second_candidate_64x64``
+{1,2}, split on         2,016    4,901   3,202    ``cycles_target_noise_depth12``
+{1,2}, split on         2,016    4,315   3,202    ``tu_split_on`` (fractal, QP 27)
+{1,2}, split off        2,016    3,709   2,880    ``tu_split_off`` (fractal, QP 27)
+{2,3}, split on         2,600    5,806   3,764    ``cycles_target_noise_depth23``
+{3,4}, split on         2,368    5,883   4,633    ``cycles_target_noise_depth34``
+reset range, split on   2,900    6,776   3,987    ``cycles_target_noise_reset``
 ======================  =======  ======  =======  ===================================
 
 The budgets are the architecture's rows for the worst case of each range
@@ -709,16 +955,19 @@ The budgets are the architecture's rows for the worst case of each range
 the 4x4 loop) and the design period for the reset range. The period is the
 mean over the picture, and ``make test-top`` prints the nominal count with it.
 
-The real cycles are above the nominal count, so its check (``NominalCheck``)
-stays off, and two things keep them there. NxN PUs run as loop jobs and take
-their references inside the CU from the loop stores, but the next PU still
-goes out only after the decision before it, so a PU takes about 22 cycles
-against the 9 of ``c(2)``. A dependent job also pays our issue path and
-``LaneFirstBeat`` on top of the lane latency. A result taken in cycle ``t``
-has its edges in the maps for a request in ``t + 2``, and the gather, the
-queue and the lane register put the job on the lane in ``t + 5``, with its
-first beat 4 cycles later. A chain of 8x8 blocks therefore takes 37 cycles
-per block against the 30 of ``c(3)``.
+The real cycles are still above the nominal count, so its check
+(``NominalCheck``) stays off. Three things keep them there. An 8x8 CU at
+depths 3 and 4 took about 150 cycles in the traced run above, against the 37
+of its nominal cost, because its two chroma runs (about 80 cycles for the
+2Nx2N chroma and 55 for the NxN chroma) go one after the other, although its
+four NxN PUs now take about 11 cycles each. A dependent block pays
+``LaneFirstBeat`` on top of the lane latency and, unless its request was
+offered early, one cycle more for the evaluation to see the result, so a chain
+of 8x8 blocks takes 34 to 36 cycles per block against the 30 of ``c(3)``. And
+the nominal chroma step charges the five candidates as one group, while
+``tpz_tree_chroma`` runs them in two groups over the free scratch slots. The
+reset range runs all five depths through tpz_rmd, whose 6,763 cycles per CTU
+at the largest caps (see Rough search) set its period.
 
 Rate tables and configuration
 -----------------------------

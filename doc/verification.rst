@@ -117,10 +117,12 @@ compares only the head.
 Coverage
 --------
 
-``make coverage`` builds the top-level testbench a second time with
-``--coverage-line`` and ``--coverage-user``, in ``build/coverage``, and runs
-the tests of the top-level list that ``make test`` runs, with every test
-writing its own data file. ``dv/scripts/coverage_report.py`` merges the files with ``verilator_coverage`` and counts the line and branch
+With ``COVERAGE=1``, ``make test-top`` builds the top-level testbench with
+``--coverage-line`` and ``--coverage-user`` in ``build/coverage`` and every
+test writes its own data file, so one run of the list gives both the test
+results and the coverage data. ``make coverage`` then writes the report, and
+alone it builds that testbench and runs the list itself.
+``dv/scripts/coverage_report.py`` merges the files with ``verilator_coverage`` and counts the line and branch
 points of the RTL. Points in ``rtl/chk`` and outside ``rtl`` are not counted.
 A point in a module with several instances counts as covered when any
 instance reaches it. The target fails below 90% of the line points or of the
@@ -192,9 +194,10 @@ Mutants
 ``dv/mutants/mutants.tsv`` holds 30 one-line faults, drawn once by
 ``dv/scripts/mutants.py draw`` with ``shuf`` over the lines of the seven
 units, four or five a unit and half of them in control logic. Each row gives
-the old text, the new text and the test that must catch it: the unit's own
-testbench for tpz_fetch, tpz_rmd and tpz_rdo, and a short subset of the
-top-level list (``test-top-quick``) for the others. These are deliberate test faults. Each
+the old text, the new text and the smallest check that must catch it: a
+formal wrapper run as a bounded check, the unit's own testbench for
+tpz_fetch, tpz_rmd and tpz_rdo, or a short subset of the top-level list
+(``test-top-quick``) for the others (see Continuous integration). These are deliberate test faults. Each
 is applied to a copy of the tree under ``build/mutants``, never to the
 product, and the copy is built and tested. A mutant is killed when its test
 fails, a checker assertion fires or the testbench's cycle watchdog ends the
@@ -210,20 +213,82 @@ rows of tpz_pre join when that unit has a testbench of its own, because no
 test observes its result yet. When a rewrite removes a row's line,
 ``mutants.py refresh`` drops the row and draws a replacement line in the same
 unit, and a row whose line only moved follows it. The rewrite of the search
-removed eight rows and drew eight new ones, and the rework of the encoder's
-schedule removed two more (rows 23 and 31, replaced by 39 and 40). A known failure of a test list
+removed eight rows and drew eight new ones, the rework of the encoder's
+schedule removed two more (rows 23 and 31, replaced by 39 and 40), and chain
+priority and the hold pool removed rows 35, 36 and 40 (replaced by 41 to
+43). A known failure of a test list
 does not count as a kill, because it fails with or without the fault.
 
-Five survivors pass without a kill. Mutants 2, 30 and 36 each write an
-element that does not exist (past the ring, past the mode grid, past the last
-read place), and eqy proves each mutated module equivalent to the original.
+Four survivors pass without a kill. Mutants 2 and 30 each write an element
+that does not exist (past the ring, past the mode grid), and eqy proves each
+mutated module equivalent to the original.
 Two are waived. Mutant 17 marks the availability of one unit past the block's
 side, which no block size expands into its output, but eqy matches the
 internal nets by name and fails on that unit. Mutant 37 rewrites a holding
 register of the 32-point forward pass on the even beats of a line, whose
 folded sums are discarded, and the even beat before every odd beat rewrites it
-anyway, but eqy cannot show that within its bounded depth. The eqy proof of
-mutant 36 partitions every transposer bank and takes about seven minutes.
+anyway, but eqy cannot show that within its bounded depth.
+
+Continuous integration
+----------------------
+
+``.ci/run`` is what CI runs. It installs ffmpeg when it is missing, checks
+that every tool it calls is on ``PATH``, and then runs three phases, each as
+one ``make -k -j<cores>`` call, so a failing check does not hide the ones
+after it. The core count is ``nproc`` (``CI_CORES`` overrides it for a trial
+of a smaller machine).
+
+The first phase runs ``lint test elab coverage`` with ``COVERAGE=1``. With
+that setting the top-level testbench is built once with line, branch and
+cover-point counters under ``build/coverage``, and the top-level list runs
+once. Its bit-exactness results are the test run, and the data file each test
+writes feeds the coverage report. ``make test-top`` without ``COVERAGE`` still
+builds the plain testbench for day-to-day use, and ``make coverage`` alone
+builds the counted one and runs the list itself.
+
+The second phase is ``make formal``, which runs every proof even when one
+fails and ends with its own count line. The third is ``make mutants``. Each
+row of the mutant table names the smallest check that kills it:
+
+=========================  ==================================================
+Test of a row              What runs
+=========================  ==================================================
+``formal:<proof>``         the proof's wrapper as a bounded check from reset,
+                           40 clocks deep with smtbmc. Only a failed
+                           assertion kills, because a failed induction step
+                           is no counterexample.
+``test-fetch``,            the unit's own testbench and list
+``test-rmd``,
+``test-rdo``
+``test-top-quick``         the top-level testbench on the short list
+=========================  ==================================================
+
+A row listed in ``dv/mutants/equivalent.tsv`` is given to eqy before any
+build, because no test can kill a mutant that is proved equivalent. Rows run
+in parallel, two cores each, the longest first. A build error, a wall-clock
+time-out, a crash or an undecided proof is not a kill and fails the row.
+
+The run ends with the phase times, the known failures (a test marked
+``known=`` in its list runs and is listed, but does not fail CI) and the sum
+of every test program's count line.
+
+The last full run took 65 minutes on 2 cores of a shared machine, so the
+per-test times in its log are about 1.6 times those of a quiet one.
+
+===========  =========  ==========================================================
+Phase        2 cores    Where the time goes
+===========  =========  ==========================================================
+checks       1,738 s    top-level list 1,160 s (``gradients_720p_*`` alone 744 s
+                        of one core), builds and the unit lists the rest
+formal       24 s       five proofs
+mutants      2,133 s    4 top-level builds 640 s, 4 tpz_rdo builds 741 s, eqy on
+                        mutant 36 399 s, tpz_rmd and tpz_fetch rows 297 s, the
+                        bounded formal rows and eqy on rows 2 and 30 under a minute
+===========  =========  ==========================================================
+
+On 8 cores we expect about 25 minutes. The mutant rows then run four at a
+time, and the first phase is held by the 720p picture, which takes about 8
+minutes on one core while the rest of the list is done in about 4.
 
 What was not run
 ----------------
@@ -277,10 +342,20 @@ tpz_rdo_rate              11,741     650     0       +1,333
 tpz_rdo_recon             21,512     1,674   0       +510
 tpz_rdo_dequant           33,445     275     0       +649
 tpz_rdo_loop              340,789    -       -       +382
+tpz_rdo_sched             2,125      492     0       +1,085
+tpz_rdo_transpose         368,000    66,291  0       +781
+tpz_rdo_scratch           86,000     -       -       -1,043
+tpz_tree_lanes            188,600    12,548  0       +467
 ========================  =========  ======  ======  ================
 
-These runs were made on the designs as they stood during the rework, and only
-the tpz_rdo_pred row is of the final RTL. Two paths failed and have been cut.
+These runs were made on the designs as they stood during their rework. The
+rows of tpz_rdo_sched, tpz_rdo_transpose, tpz_rdo_scratch and tpz_tree_lanes
+are of the current RTL, and tpz_rdo_pred, now with the chain and background
+prediction generators, gave +620 ps with 7,508 flops on it. tpz_rdo_scratch
+fails on one unbuffered gate with a fanout of 57 between the commit size and
+the store and RAM addresses, about 2.7 ns before placement, and is listed as
+a known issue. The transposer's sixteen banks of 4,096 bits each stay in
+flops, because the wrappers tile only arrays above 4,096 bits. Two paths failed and have been cut.
 The DC sum of tpz_rdo_pred was one serial chain of 64 adds (-3,377 ps) and is
 now eight partial sums and their total in the next cycle. The path of tpz_rmd
 (-194 ps) ran from PU availability through the left-row count into the

@@ -59,14 +59,20 @@ except where a line below says otherwise.
   whole QP range of both bit depths, reconstruction, SSE, rate estimates,
   two scratch buffers per lane with commits into the final store, one
   original cache shared by both lanes whose fill of the next CTU overlaps
-  the current CTU's jobs, and a 4x4 loop path per lane with an eight-slot
+  the current CTU's jobs, a block path whose double-buffered transposers
+  read chain jobs out ahead of background blocks, with results returned by
+  ID in the order they finish, and a 4x4 loop path per lane with a 16-slot
   loop store, references spliced from either lane's earlier reconstructions
   and substituted in the lane, and commits from loop slots
 - the full encoder search: CUs from 64x64 to 8x8 with NxN at 8x8, implicit
   splits at the picture edge, up to three luma candidates per PU, the
   transform split of the first-ranked candidate, five chroma candidates,
   split against unsplit for every CU, a fixed order for every tie, and the
-  nominal count with its two guard levels; NxN PUs run as loop jobs, the
+  nominal count with its two guard levels; NxN PUs run as speculative loop
+  jobs from both candidates of the PU before them, beside the 2Nx2N luma,
+  the transform split trial of an 8x8 CU runs as a second loop context, a
+  request whose references are still in flight is held and patched from
+  the result, so its job reaches the lane 2 cycles after that result, the
   next CTU is taken while the current one runs, and edge maps sit in 64 RAM
   banks
 - MPM coding and both output streams under back-pressure, with a statistics
@@ -93,8 +99,9 @@ read the ASAP7 views of the OpenROAD flow named by `FLOW_HOME`.
 make lint test elab
 ```
 
-`.ci/run` installs ffmpeg, runs that command and then `make coverage formal
-mutants`. `make test` builds the C++ model and its self-tests, the unit
+`.ci/run` installs ffmpeg and runs that command with `COVERAGE=1` together
+with `make coverage`, so the top-level list runs once for both, and then
+`make formal` and `make mutants`. `make test` builds the C++ model and its self-tests, the unit
 testbenches of tpz_fetch, tpz_rmd, tpz_rdo and the RAM wrappers and the
 top-level harness, generates the test pictures with ffmpeg and runs the test
 lists. Each test program ends with a line `N passed, N failed`. A test marked
@@ -110,14 +117,15 @@ build.
 | Figure | Value | Target |
 |---|---|---|
 | Model self-tests | 334 passed, 0 failed | `make test-model` |
-| Top-level tests, bit-exact with all three invariants, 200-cycle latency and 10% stalls by default | 44 passed, 0 failed, 7 known failures (the cycle budgets below) | `make test-top` |
-| tpz_rdo unit tests | 24 passed, 0 failed, 7 known failures (the lane latencies below) | `make test-rdo` |
+| Top-level tests, bit-exact with all three invariants, 200-cycle latency and 10% stalls by default | 63 passed, 0 failed, 7 known failures (the cycle budgets below) | `make test-top` |
+| tpz_rdo unit tests | 44 passed, 0 failed, 1 known failure (a one-cycle slip of the loop turn) | `make test-rdo` |
 | tpz_rmd unit tests | 14 passed, 0 failed | `make test-rmd` |
 | tpz_fetch unit tests | 17 passed, 0 failed | `make test-fetch` |
 | RAM wrapper tests, behavioural against macro tiling | 18 passed, 0 failed | `make test-ram` |
-| CTU period, 10-bit noise at QP 22, 200-cycle latency and 10% stalls, depths {3,4} / {2,3} / {1,2} / reset range (target 3,000) | mean 6,860 / 7,278 / 5,834 / 6,761, worst 7,087 / 7,598 / 6,085 / 7,011 cycles | `make test-top` (cycles_target_noise_depth34, 23, 12, reset) |
+| CTU period, 10-bit noise at QP 22, 200-cycle latency and 10% stalls, depths {3,4} / {2,3} / {1,2} / reset range (target 3,000) | mean 5,883 / 5,806 / 4,901 / 6,776, worst 6,122 / 6,068 / 5,121 / 7,090 cycles | `make test-top` (cycles_target_noise_depth34, 23, 12, reset) |
 | Nominal count of the same CTUs | 4,633 / 3,764 / 3,202 / 3,987 | `make test-top` (same tests) |
-| RDO lane latency from the first prediction beat (accept + 4), 4x4 block path / 8x8 / 16x16 / 32x32 (limits 28, 64, 210) | 9 / 28 / 64 / 212 cycles, with no background block ahead | `make test-rdo` (latency_*) |
+| RDO lane latency of a chain job from the first prediction beat (accept + 4), 4x4 block path / 8x8 / 16x16 / 32x32 (limits 28, 64, 210) | 9 / 28 / 64 / 210 cycles, also behind one or two background blocks of any size | `make test-rdo` (latency_*) |
+| Issue of a dependent job, result taken to job on the lane port (architecture: 2) | at most 2 cycles for every request offered before its result (11,796 in the list), 4 cycles for one offered after it, as chroma blocks and the next 32x32 block of a candidate still are | `make test-top` (tpz_tree_chk, a_issue_delay) |
 | 4x4 loop turn, first prediction beat of one loop job to that of a job spliced from it (architecture: 9) | 9 cycles, 10 for the second job of a lane's pair | `make test-rdo` (loop_chain) |
 | RDO lane issue interval, 4x4 / 8x8 / 16x16 / 32x32 | 1 / 4 / 16 / 64 cycles | `make test-rdo` |
 | tpz_rmd cycles per CTU with every list at 10, depths {0,1} / {1,2} / {2,3} / {3,4} / 0 to 4 | 2,628 / 2,618 / 2,623 / 2,890 / 6,763 at most | `make test-rmd` (depth_*) |
@@ -133,25 +141,18 @@ build.
 
 Targets not met:
 
-- Target 1 is missed by more than two times. On 10-bit noise at QP 22 the
-  CTU period is 5,834 to 7,278 cycles (`make test-top`,
+- Target 1 is missed by about two times. On 10-bit noise at QP 22 the
+  CTU period is 4,901 to 6,776 cycles (`make test-top`,
   cycles_target_noise_*), even though every CTU there reaches both guard
-  levels. The lanes now close the 4x4 loop in 9 cycles, but tpz_tree issues
-  the next NxN PU only after the current PU's decision, so the loop is not
-  used speculatively, and a dependent job reaches a lane 5 cycles after the
-  result it waits for, against the 2 cycles of the architecture. The
-  1920x1080 picture of `make perf` runs at 6,920 cycles per CTU on this
-  build, and the 3840x2160 target picture ran whole on the build before this
-  rework of the schedule at 8,050 cycles per CTU, both bit-exact.
-- The nominal count reads 1.5 to 2 times below the real cycles, so the guard
-  does not bound the CTU time. tpz_tree's checker compares the two, but that
-  assertion is switched off, with the reason in its bind file.
-- The chain latency of a 32x32 block is 212 cycles from its first prediction
-  beat, 2 over the architecture's 210. Chain jobs are not read out ahead of
-  background blocks: a lane holds a chain job at accept until a larger block
-  ahead of it has passed, so an 8x8 chain job offered behind a 32x32 block
-  returns 192 to 215 cycles later. The seven latency tests of `make test-rdo` that put a
-  chain job behind a larger block, or measure 32x32, fail.
+  levels. At depths 3 and 4 an 8x8 CU took about 150 cycles in a traced
+  run (not a make target), most of them in its two chroma runs, which go one
+  after the other. The reset range is held
+  by tpz_rmd (below). The 1920x1080 picture of `make perf` ran at 6,920
+  cycles per CTU and the 3840x2160 target picture at 8,050, both bit-exact,
+  on builds before chain priority and the speculative NxN PUs.
+- The nominal count reads 1.3 to 1.7 times below the real cycles, so the
+  guard does not bound the CTU time. tpz_tree's checker compares the two, but
+  that assertion is switched off, with the reason in its bind file.
 - tpz_rmd takes 6,763 cycles per CTU over the whole depth range at the
   largest caps (`make test-rmd`), which the reset settings use until tpz_pre's
   ranges are wired in. Every two-depth range is under 2,900.
@@ -159,19 +160,21 @@ Targets not met:
   the 14 GB memory cap in the fine technology mapping, before ABC, after
   about 20 minutes, and tpz_rdo alone stops in the same pass. Timing is known
   per unit only (`make synth-unit`, figures in `doc/verification.rst`), and
-  most of the tpz_rdo lane (inverse passes, transposers, scratch, lane
-  control) and the final tpz_rmd are not timed.
+  the inverse passes, the lane control and the final tpz_rmd are not timed.
+- tpz_rdo_scratch misses 2,600 ps by 1,043 ps (`make synth-unit`): one
+  unbuffered gate with a fanout of 57 on the path from the commit size to the
+  store and RAM addresses adds about 2.7 ns before placement. It failed by
+  22 ps before the chain rework. Registering or duplicating that address is
+  the fix, not yet made.
 
 Features not built yet:
 
-- Chain priority on the lanes' block path (double-buffered transposers with
-  chain jobs read out first), and out-of-order results other than between a
-  lane's loop path and block path.
-- In tpz_tree: speculative NxN PUs from both candidates' reconstructions,
-  the 4x4 transform split of the 2Nx2N candidate as a second loop context,
-  the next 8x8 CU issued from the first-ranked candidate's reconstruction,
-  all five chroma candidates at once, the unsplit hypothesis beside the
-  children's subtree, and the next dependent job within 2 cycles.
+- In tpz_tree: the next 8x8 CU issued from the first-ranked candidate's
+  reconstruction (and its first PU from the 2Nx2N reconstruction) and issued
+  again if another candidate wins, the unsplit hypothesis of a CU beside its
+  children's subtree, chroma beside the next CU's luma, and early requests
+  for chroma blocks and for the next 32x32 block of a 64x64 candidate. The
+  five chroma candidates go in two groups over the free scratch slots.
 - tpz_pre's depth ranges, TU depth limits and seeds are not used, and the
   fast decisions (early RDO skip, RQT early termination) are not built, so
   the search covers the picture's whole depth range. The early skip is
@@ -185,10 +188,25 @@ Features not built yet:
 
 Known weaknesses:
 
-- The loop turn slips by a cycle or more when both lanes predict 8x8 to
-  32x32 blocks at once, because each lane has one cache read a cycle and a
-  loop job borrows the other lane's. A lane takes at most 16 loop jobs in
-  flight.
+- The loop turn slips when both lanes predict 8x8 to 32x32 blocks at once,
+  because each lane has one cache read a cycle and a loop job borrows the
+  other lane's. The rdo unit tests see slips of up to 64 cycles there. A lane
+  takes at most 16 loop jobs in flight.
+- One loop job of `loop_chain_beside_chain_blocks_2` (`make test-rdo`,
+  known failure loop-turn) starts one cycle after its 9-cycle turn, with
+  only one lane predicting blocks, while its lane borrows the other lane's
+  cache port. The same happens at two more seeds of that test.
+- Each transposer bank of a lane is exactly 4,096 bits, so synthesis keeps
+  the transposers in flops (65,536 flop bits each, `make synth-unit`), where
+  the architecture wants RAM. A macro for 16-bit-wide banks, or wider
+  banks, would move them.
+- `tpz_rdo_chk` bounds the latency of chain jobs only. In the 32x32 latency
+  tests some chain jobs wait up to 11 cycles on the job port before a lane
+  takes them, and the cause is not known.
+- The hold pool made tpz_tree_lanes grow from 72,000 to 189,000 cells
+  (`make synth-unit`, +467 ps), and it is still about 740 lines, over the
+  house limit of about 600. tpz_rdo_lane is 687 lines, most of them port
+  connections.
 - The original cache keeps two whole CTUs in 12 RAMs (184,320 bits), more
   than the architecture's two 32x32 quadrants plus chroma, because a CTU
   start fills a whole half.

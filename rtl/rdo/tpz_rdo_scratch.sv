@@ -229,28 +229,33 @@ module tpz_rdo_scratch
   // Commit sequencer. A loop commit copies one word of the loop store, which the
   // lane reads by loop_slot in the cycle before the final store write.
   logic busy;
+  logic accept;
+  logic advance;
   logic active_from_loop;
   logic [LoopSlotW-1:0] active_loop_slot;
   logic active_scratch;
   comp_e active_comp;
   logic [3:0] active_x4;
-  logic [3:0] active_y4;
   logic active_half;
   logic [7:0] word;
   logic [7:0] last_word;
-  logic [2:0] side_log2;
+  logic [3:0] column;
+  logic [3:0] last_column;
   logic [3:0] read_bx;
   logic [3:0] read_by;
   logic [2:0] read_bank;
   logic read_en;
 
   assign commit.ready = !busy;
+  assign accept = commit.valid && commit.ready;
+  assign advance = busy && word != last_word;
+  assign read_en = busy;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       busy <= 1'b0;
       word <= '0;
-    end else if (commit.valid && commit.ready) begin
+    end else if (accept) begin
       busy <= 1'b1;
       word <= '0;
     end else if (busy) begin
@@ -260,41 +265,77 @@ module tpz_rdo_scratch
   end
 
   always_ff @(posedge clk) begin
-    if (commit.valid && commit.ready) begin
+    if (accept) begin
       active_from_loop <= commit.commit.from_loop;
       active_loop_slot <= commit.commit.loop_slot;
       active_scratch <= commit.commit.scratch;
       active_comp <= commit.commit.comp;
       active_x4 <= commit.commit.x4;
-      active_y4 <= commit.commit.y4;
       active_half <= commit.commit.fs_half;
       if (commit.commit.from_loop) begin
-        side_log2 <= '0;
+        last_column <= '0;
         last_word <= '0;
       end else begin
-        side_log2 <= commit.commit.log2_size - 3'd2;
+        last_column <= 4'((1 << (commit.commit.log2_size - 3'd2)) - 1);
         last_word <= 8'((1 << (2 * (commit.commit.log2_size - 3'd2))) - 1);
       end
     end
   end
 
+  // Next read position
+  logic [3:0] next_column;
+  logic [3:0] next_bx;
+  logic [3:0] next_by;
+  logic [2:0] next_bank;
+  logic [ScratchAddrW-1:0] next_addr;
+  logic [ScratchBanks-1:0] next_select;
+
   always_comb begin
-    logic [3:0] column;
-    logic [3:0] row;
-    column = word[3:0] & ((4'd1 << side_log2) - 4'd1);
-    row = 4'(word >> side_log2);
-    read_bx = active_x4 + column;
-    read_by = active_y4 + row;
-    read_bank = 3'(read_bx + read_by);
-    read_en = busy;
+    if (accept) begin
+      next_column = '0;
+      next_bx = commit.commit.x4;
+      next_by = commit.commit.y4;
+    end else if (column == last_column) begin
+      next_column = '0;
+      next_bx = active_x4;
+      next_by = read_by + 4'd1;
+    end else begin
+      next_column = column + 4'd1;
+      next_bx = read_bx + 4'd1;
+      next_by = read_by;
+    end
+    next_bank = 3'(next_bx + next_by);
+    next_addr = accept ? word_addr(commit.commit.scratch, commit.commit.comp, next_bx[3], next_by)
+                       : word_addr(active_scratch, active_comp, next_bx[3], next_by);
+    next_select = (accept || advance) ? ScratchBanks'(1) << next_bank : '0;
+  end
+
+  // The read address and bank select are registered, and the address is kept
+  // once per bank, because a single copy drives all 56 RAM macros. Each copy
+  // loads only when its bank is read next, so synthesis cannot merge them.
+  logic [ScratchBanks-1:0][ScratchAddrW-1:0] read_addr;
+  logic [ScratchBanks-1:0] read_select;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) read_select <= '0;
+    else read_select <= next_select;
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept || busy) begin
+      column <= next_column;
+      read_bx <= next_bx;
+      read_by <= next_by;
+      read_bank <= next_bank;
+    end
+    for (int k = 0; k < ScratchBanks; k++) begin
+      if (next_select[k]) read_addr[k] <= next_addr;
+    end
   end
 
   // Banks
   logic [ScratchBanks-1:0][BlkLevelW-1:0] level_rd_data;
   logic [ScratchBanks-1:0][BlkReconW-1:0] recon_rd_data;
-  logic [ScratchAddrW-1:0] read_addr;
-
-  assign read_addr = word_addr(active_scratch, active_comp, read_bx[3], read_by);
 
   for (genvar k = 0; k < ScratchBanks; k++) begin : g_bank
     tpz_ram_1r1w #(
@@ -305,8 +346,8 @@ module tpz_rdo_scratch
         .wr_en  (level_wr_en[k]),
         .wr_addr(level_wr_addr[k]),
         .wr_data(level_wr_data[k]),
-        .rd_en  (read_en && read_bank == 3'(k)),
-        .rd_addr(read_addr),
+        .rd_en  (read_select[k]),
+        .rd_addr(read_addr[k]),
         .rd_data(level_rd_data[k])
     );
 
@@ -318,8 +359,8 @@ module tpz_rdo_scratch
         .wr_en  (recon_wr_en[k]),
         .wr_addr(recon_wr_addr[k]),
         .wr_data(recon_wr_data[k]),
-        .rd_en  (read_en && read_bank == 3'(k)),
-        .rd_addr(read_addr),
+        .rd_en  (read_select[k]),
+        .rd_addr(read_addr[k]),
         .rd_data(recon_rd_data[k])
     );
   end

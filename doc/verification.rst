@@ -344,7 +344,7 @@ tpz_rdo_dequant           33,445     275     0       +649
 tpz_rdo_loop              340,789    -       -       +382
 tpz_rdo_sched             2,125      492     0       +1,085
 tpz_rdo_transpose         368,000    66,291  0       +781
-tpz_rdo_scratch           86,000     -       -       -1,043
+tpz_rdo_scratch           86,522     10,572  56      +621
 tpz_tree_lanes            188,600    12,548  0       +467
 ========================  =========  ======  ======  ================
 
@@ -352,9 +352,9 @@ These runs were made on the designs as they stood during their rework. The
 rows of tpz_rdo_sched, tpz_rdo_transpose, tpz_rdo_scratch and tpz_tree_lanes
 are of the current RTL, and tpz_rdo_pred, now with the chain and background
 prediction generators, gave +620 ps with 7,508 flops on it. tpz_rdo_scratch
-fails on one unbuffered gate with a fanout of 57 between the commit size and
-the store and RAM addresses, about 2.7 ns before placement, and is listed as
-a known issue. The transposer's sixteen banks of 4,096 bits each stay in
+failed by 1,043 ps on one unbuffered gate with a fanout of 57 between the
+commit size and the store and RAM addresses, and now registers the read
+position, the bank select and one read address per bank. The transposer's sixteen banks of 4,096 bits each stay in
 flops, because the wrappers tile only arrays above 4,096 bits. Two paths failed and have been cut.
 The DC sum of tpz_rdo_pred was one serial chain of 64 adds (-3,377 ps) and is
 now eight partial sums and their total in the next cycle. The path of tpz_rmd

@@ -132,8 +132,8 @@ build.
 | Fetch period per CTU at 200-cycle latency, P010 / 8-bit planar | 1,286 / 1,603 (budget 1,296 / 1,664) | `make test-fetch` (budget_p010, budget_planar8) |
 | Worst slack at 2,600 ps, units alone, slow corner, before placement | see `doc/verification.rst`; the whole design did not finish synthesis | `make synth-unit`, `make synth` |
 | Formal proofs, unbounded | 5 of 5 proved | `make formal` |
-| Line / branch coverage of the RTL over the top-level tests | 97.3% / 98.1% | `make coverage` |
-| Test plan cover points hit | 37 of 40, 3 excluded with reasons (see known weaknesses) | `make coverage` |
+| Line / branch coverage of the RTL over the top-level tests | 97.1% / 97.8% | `make coverage` |
+| Test plan cover points hit | 41 of 41, none excluded | `make coverage` |
 | Mutants of tpz_ctl, tpz_fetch, tpz_rmd, tpz_rdo, tpz_tree and tpz_out (26 rows) | 21 killed (rows 38 to 40 in a run of the moved and new rows), 2 proved equivalent by eqy (2, 30), 1 waived (17); the last local run had not finished rows 36 (eqy proof) and 37 (waiver) | `make mutants` |
 | Whole CI run (`.ci/run`), 8 cores | 31 minutes for lint, tests, elab and coverage beside a `make perf` run, then formal and mutants for more than 20 minutes | |
 
@@ -161,11 +161,6 @@ Targets not met:
   about 20 minutes, and tpz_rdo alone stops in the same pass. Timing is known
   per unit only (`make synth-unit`, figures in `doc/verification.rst`), and
   the inverse passes, the lane control and the final tpz_rmd are not timed.
-- tpz_rdo_scratch misses 2,600 ps by 1,043 ps (`make synth-unit`): one
-  unbuffered gate with a fanout of 57 on the path from the commit size to the
-  store and RAM addresses adds about 2.7 ns before placement. It failed by
-  22 ps before the chain rework. Registering or duplicating that address is
-  the fix, not yet made.
 
 Features not built yet:
 
@@ -224,12 +219,6 @@ Known weaknesses:
   the mutant builds, so a 2-core machine will take well over an hour.
 - Toggle coverage is not measured, and the mutants of tpz_pre are drawn but
   not run, because it has no testbench of its own and its result is unused.
-- Three cover points are excluded in `dv/coverage/exclusions.txt`. No
-  top-level test now pushes a picture in the cycle another is released (it
-  happened before the schedule changed, and the formal proof of the queue
-  covers it), and no top-level test makes a lane lend its cache port to the
-  other lane's loop path, because tpz_tree never needs it. The rdo unit tests
-  may reach the lending, but their coverage is not measured.
 - tpz_tree_edge has no unit testbench. Its copies move only the bottom row
   and right column of a region, which rests on an argument about what later
   jobs read and on the bit-exact top-level tests.

@@ -272,23 +272,19 @@ The run ends with the phase times, the known failures (a test marked
 ``known=`` in its list runs and is listed, but does not fail CI) and the sum
 of every test program's count line.
 
-The last full run took 65 minutes on 2 cores of a shared machine, so the
-per-test times in its log are about 1.6 times those of a quiet one.
+A run in a fresh clone with an empty ``HOME`` on 8 cores took 16 minutes
+and 23 seconds, with other work on the machine. A run on 2 cores, made on the
+build before the chain rework and with the full 720p picture still in the
+list, took 65 minutes, so a 2-core machine stays well inside two hours.
 
-===========  =========  ==========================================================
-Phase        2 cores    Where the time goes
-===========  =========  ==========================================================
-checks       1,738 s    top-level list 1,160 s (``gradients_720p_*`` alone 744 s
-                        of one core), builds and the unit lists the rest
-formal       24 s       five proofs
-mutants      2,133 s    4 top-level builds 640 s, 4 tpz_rdo builds 741 s, eqy on
-                        mutant 36 399 s, tpz_rmd and tpz_fetch rows 297 s, the
-                        bounded formal rows and eqy on rows 2 and 30 under a minute
-===========  =========  ==========================================================
-
-On 8 cores we expect about 25 minutes. The mutant rows then run four at a
-time, and the first phase is held by the 720p picture, which takes about 8
-minutes on one core while the rest of the list is done in about 4.
+===========  =======  =========  ==================================================
+Phase        8 cores  2 cores    Where the time goes
+===========  =======  =========  ==================================================
+checks       402 s    1,738 s    the top-level list and the testbench builds
+formal       18 s     24 s       five proofs
+mutants      564 s    2,133 s    the top-level and tpz_rdo builds, four at a time
+                                 on 8 cores, and eqy on the equivalent rows
+===========  =======  =========  ==================================================
 
 What was not run
 ----------------

@@ -134,8 +134,8 @@ build.
 | Formal proofs, unbounded | 5 of 5 proved | `make formal` |
 | Line / branch coverage of the RTL over the top-level tests | 97.1% / 97.8% | `make coverage` |
 | Test plan cover points hit | 41 of 41, none excluded | `make coverage` |
-| Mutants of tpz_ctl, tpz_fetch, tpz_rmd, tpz_rdo, tpz_tree and tpz_out (26 rows) | 21 killed (rows 38 to 40 in a run of the moved and new rows), 2 proved equivalent by eqy (2, 30), 1 waived (17); the last local run had not finished rows 36 (eqy proof) and 37 (waiver) | `make mutants` |
-| Whole CI run (`.ci/run`), 8 cores | 31 minutes for lint, tests, elab and coverage beside a `make perf` run, then formal and mutants for more than 20 minutes | |
+| Mutants of tpz_ctl, tpz_fetch, tpz_rmd, tpz_rdo, tpz_tree and tpz_out (26 rows) | 22 killed (6 of them by bounded formal checks), 2 proved equivalent by eqy (2, 30), 2 waived (17, 37) | `make mutants` |
+| Whole CI run (`.ci/run`) in a fresh clone with an empty HOME | 16 minutes on 8 cores (checks 402 s, formal 18 s, mutants 564 s); 65 minutes on 2 cores on the build before this one | |
 
 ## Known issues
 
@@ -214,9 +214,6 @@ Known weaknesses:
   multiplexer.
 - The picture-done tag FIFO of tpz_out is checked in simulation only, not
   proved.
-- CI takes about 50 minutes on 8 cores, over the half hour it should, most of
-  it in the top-level list (now 50 tests), its second run for coverage and
-  the mutant builds, so a 2-core machine will take well over an hour.
 - Toggle coverage is not measured, and the mutants of tpz_pre are drawn but
   not run, because it has no testbench of its own and its result is unused.
 - tpz_tree_edge has no unit testbench. Its copies move only the bottom row

@@ -439,11 +439,12 @@ Test                                         Result   Wall  Cycles  Period  Nomi
 In the cycle tests the measured period is 1.3 to 1.7 times the nominal count
 of the same CTUs, so the nominal count does not bound the real cycles yet.
 
-``make perf`` ran ``edge_1080p_mandel_p010_bd10_qp27`` whole on the build
-before chain priority and the speculative NxN PUs, in 941 seconds, bit-exact, at 6,920 cycles per CTU with a mean period of
-6,896 and a worst of 8,601 cycles, so it fails its budget alone. The 2160p
-target picture ran whole on the build before the rework of the encoder's
-schedule, bit-exact, at 8,050 cycles per CTU and 16,422,569 cycles in all.
+``make perf`` ran ``edge_1080p_mandel_p010_bd10_qp27`` whole on the current
+build in 1,013 seconds, bit-exact, at 6,668 cycles per CTU with a mean period
+of 6,646 and a worst of 8,869 cycles, so it fails its budget alone. The 2160p
+target picture ran whole on an earlier build, before the rework of the
+encoder's schedule, bit-exact, at 8,050 cycles per CTU and 16,422,569 cycles
+in all.
 
 Planned tests
 -------------

@@ -272,17 +272,17 @@ The run ends with the phase times, the known failures (a test marked
 ``known=`` in its list runs and is listed, but does not fail CI) and the sum
 of every test program's count line.
 
-A run in a fresh clone with an empty ``HOME`` on 8 cores took 16 minutes
-and 23 seconds, with other work on the machine. A run on 2 cores, made on the
+A run in a fresh clone with an empty ``HOME`` on 8 cores took 15 minutes
+and 39 seconds. A run on 2 cores, made on the
 build before the chain rework and with the full 720p picture still in the
 list, took 65 minutes, so a 2-core machine stays well inside two hours.
 
 ===========  =======  =========  ==================================================
 Phase        8 cores  2 cores    Where the time goes
 ===========  =======  =========  ==================================================
-checks       402 s    1,738 s    the top-level list and the testbench builds
-formal       18 s     24 s       five proofs
-mutants      564 s    2,133 s    the top-level and tpz_rdo builds, four at a time
+checks       351 s    1,738 s    the top-level list and the testbench builds
+formal       25 s     24 s       five proofs
+mutants      563 s    2,133 s    the top-level and tpz_rdo builds, four at a time
                                  on 8 cores, and eqy on the equivalent rows
 ===========  =======  =========  ==================================================
 

@@ -132,10 +132,10 @@ build.
 | Fetch period per CTU at 200-cycle latency, P010 / 8-bit planar | 1,286 / 1,603 (budget 1,296 / 1,664) | `make test-fetch` (budget_p010, budget_planar8) |
 | Worst slack at 2,600 ps, units alone, slow corner, before placement | see `doc/verification.rst`; the whole design did not finish synthesis | `make synth-unit`, `make synth` |
 | Formal proofs, unbounded | 5 of 5 proved | `make formal` |
-| Line / branch coverage of the RTL over the top-level tests | 97.1% / 97.8% | `make coverage` |
+| Line / branch coverage of the RTL over the top-level tests | 97.1% / 97.9% | `make coverage` |
 | Test plan cover points hit | 41 of 41, none excluded | `make coverage` |
 | Mutants of tpz_ctl, tpz_fetch, tpz_rmd, tpz_rdo, tpz_tree and tpz_out (26 rows) | 22 killed (6 of them by bounded formal checks), 2 proved equivalent by eqy (2, 30), 2 waived (17, 37) | `make mutants` |
-| Whole CI run (`.ci/run`) in a fresh clone with an empty HOME | 16 minutes on 8 cores (checks 402 s, formal 18 s, mutants 564 s); 65 minutes on 2 cores on the build before this one | |
+| Whole CI run (`.ci/run`) in a fresh clone with an empty HOME | 16 minutes on 8 cores (checks 351 s, formal 25 s, mutants 563 s), 522 passed and 0 failed over every test program; 65 minutes on 2 cores on an earlier build | |
 
 ## Known issues
 
@@ -147,9 +147,10 @@ Targets not met:
   levels. At depths 3 and 4 an 8x8 CU took about 150 cycles in a traced
   run (not a make target), most of them in its two chroma runs, which go one
   after the other. The reset range is held
-  by tpz_rmd (below). The 1920x1080 picture of `make perf` ran at 6,920
-  cycles per CTU and the 3840x2160 target picture at 8,050, both bit-exact,
-  on builds before chain priority and the speculative NxN PUs.
+  by tpz_rmd (below). The 1920x1080 picture of `make perf` runs at 6,668
+  cycles per CTU with a mean period of 6,646, bit-exact, and the 3840x2160
+  target picture ran whole at 8,050 cycles per CTU, bit-exact, on an earlier
+  build.
 - The nominal count reads 1.3 to 1.7 times below the real cycles, so the
   guard does not bound the CTU time. tpz_tree's checker compares the two, but
   that assertion is switched off, with the reason in its bind file.

@@ -279,8 +279,8 @@ Setting             Meaning
 ``RMD_CAP[d]``      rough list length at depth ``d``, 1 to 10
 ``RDO_COUNT[d]``    candidates kept for the encoder at depth ``d``, 1 to 2 at
                     depths 0 and 4 and 1 to 3 otherwise
-``GUARD_SPLIT``     nominal count past which no transform split is tried
-``GUARD_FALLBACK``  nominal count past which every new CU takes the fallback
+``GUARD_SPLIT``     limit against which a transform split is admitted
+``GUARD_FALLBACK``  limit against which the full search of a CU is admitted
 ==================  =========================================================
 
 Which CUs are coded
@@ -387,64 +387,160 @@ CU those are final, and inside it they are the hypothesis's own.
 Nominal count and cycle guard
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The encoder keeps a nominal count ``N`` of elapsed cycles per CTU. It starts
-at 0 and grows by a fixed cost at each step of the walk, in this order: on
-entering a CU, the guard is read, then the cost of its unsplit hypotheses is
-added, then its children are walked, then the split decision is added. The
-costs use the chain cost ``c`` of one dependent block, which is the lane
-latency of the architecture plus the issue of the next job.
+The encoder keeps a nominal count of the cycles a CTU takes, from its first
+lane job to its last result, and admits each CU's work only while that count,
+with the cheapest coding of the rest of the CTU held in reserve, stays within a
+limit. The count grows by fixed costs, so the model reproduces it exactly. The
+costs are chosen so that the count is never below the real cycles of the
+schedule, and then the limit bounds the time of every CTU whatever its content.
 
-===============================  ======================================
-Block (log2 size)                ``c``
-===============================  ======================================
-4x4 (2)                          9
-8x8 (3)                          30
-16x16 (4)                        66
-32x32 (5)                        212
-===============================  ======================================
+The count has two parts. ``N`` follows the chains of dependent jobs and ``M``
+the lane beats of all jobs, and the count of the CTU is
+``max(N, ceil(M / 2))``, because the two lanes take one beat each per cycle.
+Both start at 0 for every CTU.
 
-Independent blocks are interleaved on the two lanes, so a step whose lanes
-each carry ``k`` independent chains of ``m`` dependent blocks of log2 size
-``L`` costs ``m * max(c(L), k * b(L))``, where ``b(L) = 4^(L - 2)`` is the
-block's beat count (1, 4, 16 and 64). With ``B = 4`` for a 64x64 CU and 1
-otherwise, ``L`` the log2 of the CU's largest luma transform block, ``T`` 1
-when the transform split is tried and 0 otherwise, and ``H = 4`` for each
-decision:
+Costs
+^^^^^
 
-=====================  ==========================================================
-Step                   Cost added
-=====================  ==========================================================
-2Nx2N luma             ``B * max(c(L), 4 * T * c(L - 1)) + H``
-2Nx2N chroma           ``m * max(c(Lc), 5 * b(Lc)) + H``, with ``m = 4 * B`` and
-                       ``Lc = L - 2`` when ``T = 1`` and ``L >= 4``, otherwise
-                       ``m = B`` and ``Lc = max(L - 1, 2)``
-NxN luma               ``4 * (c(2) + H)``
-NxN chroma             ``c(2) + H``
-split decision         ``H``, where both the split and an unsplit hypothesis exist
-=====================  ==========================================================
+A CU of log2 size ``s`` has three kinds of work: its full unsplit hypotheses
+without the transform split (``t = 0``), the same with the transform split
+(``t = 1``), and its fallback. Each has a chain cost and a beat cost, given in
+the tables below. They come from the encoder schedule, where the chroma of a
+hypothesis runs beside its luma and its chroma mode is chosen after the luma
+decision, with these chain costs of one dependent block (lane latency and the
+issue of the next job), a decision ``H = 4`` and an exit ``E = 8`` where the
+4x4 loop hands over to work that waits for the 2Nx2N/NxN decision.
 
-The luma step needs no term for the candidate count, because the first-ranked
-candidate's chain is the longest and the other candidates are at most two per
-lane, which fit within it. The chroma step runs the five candidates of Cb on
-one lane and those of Cr on the other. A fallback CU adds the same costs with
-``T = 0``, except that its chroma, which codes only the derived mode, costs
-``B * c(max(L - 1, 2)) + H`` for 2Nx2N and ``c(2) + H`` for NxN.
+==============  ====  ====  ====  =====
+log2 size       2     3     4     5
+==============  ====  ====  ====  =====
+chain ``c``     10    30    66    212
+beats ``b``     1     4     16    64
+==============  ====  ====  ====  =====
 
-For example, a 64x64 CU that tries the transform split adds
-``4 * max(212, 264) + 4 = 1,060`` for luma and ``16 * max(30, 20) + 4 = 484``
-for chroma on entry, and an 8x8 CU with both hypotheses adds ``30 + 4`` and
-``9 + 4`` for 2Nx2N and ``52`` and ``13`` for NxN.
+The unsplit chain of a 2Nx2N hypothesis is ``B * max(c(L), t * (4 * c(L - 1)
++ H)) + H + K``, with ``L = min(s, 5)``, ``B`` 4 for a 64x64 CU and 1
+otherwise, and ``K`` the re-run of a chroma mode that the luma winner makes
+legal, ``c(s - 1)`` for 32x32 and 64x64 CUs and 0 below. An 8x8 CU with an NxN
+hypothesis costs ``max(c(3) + H, 4 * c(2)) + E`` with both hypotheses and
+``4 * c(2) + E`` with NxN alone. The beat costs count every job of the worst
+case: three luma candidates (two at 64x64), the split trial, and every chroma
+mode the schedule runs (eight up front for chroma blocks of 4x4 and 8x8, five
+and a re-run of two for larger ones). The fallback codes one candidate and its
+derived chroma mode beside it, with chain ``B * c(L) + H`` and beats
+``B * b(L) + 2 * b(s - 1)``, and ``4 * c(2) + E`` and 6 beats for NxN alone.
 
-The guard is read on entering each coded CU, a CU wholly outside the picture
-being neither entered nor charged. When ``N >= GUARD_SPLIT``, the CU tries
-no transform split. When ``N >= GUARD_FALLBACK``, the CU takes the fallback: if
-it has a hypothesis it codes that one alone (2Nx2N where it has one, else NxN)
-with only its first candidate for luma and each PU, no transform split and
-chroma index 4 only, and explores no split. A CU without a hypothesis (forced
-by ``DEPTH_MIN`` or the picture edge) still splits and its children take the
-fallback in turn. The statistics beat of the syntax packet carries the count at the end of the
-CTU and flags which guard levels were met on entering any CU, so the model and
-the block must agree on them exactly.
+===========================  ========  ========  ========  =========
+CU                           8x8       16x16     32x32     64x64
+===========================  ========  ========  ========  =========
+unsplit chain, ``t = 0``     34        70        282       1,064
+unsplit chain, ``t = 1``     48        128       338       1,288
+unsplit beats, ``t = 0``     28        112       416       1,408
+unsplit beats, ``t = 1``     32        192       640       2,304
+fallback chain               34        70        216       852
+fallback beats               6         24        96        384
+===========================  ========  ========  ========  =========
+
+An 8x8 CU with an NxN hypothesis never tries the transform split. With both
+hypotheses its unsplit chain is 48 and its beats 54, and with NxN alone (only
+when ``DEPTH_MIN = 4``) its unsplit chain and its fallback chain are both 48,
+its unsplit beats 26 and its fallback beats 6.
+
+Reserve
+^^^^^^^
+
+The fallback walk codes every CU that has a hypothesis by its fallback and
+explores no split below it. The *reserve* of a CU is what that walk charges
+for it, the fallback costs of the CU itself if it has a hypothesis, and
+otherwise the sum of the reserves of its children that are not wholly outside
+the picture. A CTU's reserve is that of its 64x64 CU, and every reserve has a
+chain part and a beat part. The largest chain reserve of any CTU is 64 times
+the fallback chain of an 8x8 CU, 2,176 when ``DEPTH_MIN`` is at most 3 and
+3,072 when it is 4.
+
+The walk carries, for every CU it enters, the *rest* after it, which is the
+reserve of everything the CTU still has to code after the CU, together with
+the decisions of its ancestors that are still open. For the 64x64 CU the rest
+is zero. For child ``i`` of a CU ``X``, the rest is the reserves of the
+children after it (those not wholly outside the picture), plus ``H`` in the
+chain part when ``X`` has a hypothesis and explores its split, plus the rest
+of ``X``.
+
+Admission
+^^^^^^^^^
+
+Work is *admitted against a limit* when both
+``N + chain + rest chain <= limit`` and
+``ceil((M + beats + rest beats) / 2) <= limit`` hold, where chain and beats
+are the cost of that work.
+
+On entering a coded CU the walk decides in this order.
+
+1. A CU without a hypothesis (forced by ``DEPTH_MIN`` or the picture edge)
+   adds nothing and walks its children.
+2. A CU with a hypothesis tries its *full search*, costed with ``t = 0``,
+   against ``GUARD_FALLBACK``. If it is not admitted, the CU takes the
+   fallback: it codes its 2Nx2N hypothesis where it has one, and its NxN
+   hypothesis otherwise, with the first candidate of its store entry for luma
+   and for each PU, no transform split, and chroma index 4 alone. It explores
+   no split, and ``N`` and ``M`` grow by its fallback chain and beats.
+3. A CU whose full search is admitted tries its transform split, costed with
+   ``t = 1``, against ``GUARD_SPLIT``, when ``TU_SPLIT`` is set and the
+   specification's other conditions for the split hold (Encoder decisions,
+   step 2).
+
+The cost of a full search includes the children's reserves when the CU
+explores its split. Let ``U`` and ``V`` be the unsplit chain and beats for the
+chosen ``t``, and ``Rc`` and ``Rv`` the sums of the chain and beat reserves of
+the children not wholly outside the picture. A CU that explores no split costs
+``U`` and ``V``. A CU that explores its split costs ``V + Rv`` in beats, and in
+chain ``max(U, Rc) + H`` when it runs beside its children and
+``U + Rc + H`` when it does not.
+
+A CU *runs beside its children* when it has a hypothesis, explores its split,
+and no CU that contains it runs beside its own children. Its unsplit
+hypotheses then run in one evaluation context while its children are walked in
+the other. With a depth range of two adjacent depths this is every CU that
+explores a split, and in wider ranges the deeper levels run one after another
+in the child context.
+
+Counting
+^^^^^^^^
+
+The counts grow as the walk admits work, in pre-order.
+
+* A fallback CU adds its fallback chain to ``N`` and beats to ``M``.
+* A CU whose full search is admitted adds ``V`` to ``M``. One that explores no
+  split adds ``U`` to ``N``. One that explores its split and does not run
+  beside its children adds ``U`` to ``N`` on entry and ``H`` after its last
+  child. One that runs beside its children records ``P = N + U`` on entry,
+  lets its children add to ``N``, and after its last child sets ``N`` to
+  ``max(N, P) + H``.
+
+Each child is admitted again with its own rest, so a CU admitted on the
+strength of its children's reserves can still see a child take the fallback.
+Because every admission keeps the counts plus the rest within the limit, and
+the fallback of a CU never costs more than its reserve, ``N`` and
+``ceil(M / 2)`` never exceed ``GUARD_FALLBACK`` at the end of a CTU as long as
+the CTU's reserve fits, which the PUSH check of the interface ensures
+(``GUARD_SPLIT`` no higher than ``GUARD_FALLBACK``, and ``GUARD_FALLBACK`` no
+lower than the largest chain reserve plus ``E``).
+
+For example, in a CTU of depth range {3,4} with both limits at 2,600, every
+8x8 CU has both hypotheses, so its full search costs 48 in chain and 54 in
+beats, and its fallback 34 and 6. The 16x16 CUs have no hypothesis and add
+nothing. The rest after CU ``k`` (counting from 0) is ``34 * (63 - k)``, so
+while every CU before it was admitted, CU ``k`` is admitted when
+``48 * (k + 1) + 34 * (63 - k) <= 2,600``, which holds up to ``k = 29``. From
+CU 30 on the check gives 2,610 every time, so CUs 30 to 63 take the fallback
+and the CTU ends at ``N = 30 * 48 + 34 * 34 = 2,596``, with
+``M = 30 * 54 + 34 * 6 = 1,824``.
+
+The statistics beat of the syntax packet carries the count at the end of the
+CTU and two flags, so the model and the block must agree on them exactly. The
+split flag is set when a CU whose full search was admitted would have tried its
+transform split but was not admitted against ``GUARD_SPLIT``, and the fallback
+flag when a CU took the fallback.
 
 Syntax stream
 -------------
@@ -559,9 +655,9 @@ Statistics (type 5)
 Bits    Field
 ======  ====================================================
 63:60   5
-59:44   nominal count ``N`` at the end of the CTU, saturated at 65,535
-43      the transform-split guard was reached
-42      the fallback guard was reached
+59:44   the count ``max(N, ceil(M / 2))`` at the end of the CTU
+43      a transform split was not admitted
+42      a CU took the fallback
 41:0    0
 ======  ====================================================
 

@@ -114,7 +114,7 @@ Offset   Name            Access  Reset       Fields
                                              for depth ``d`` in 0 to 4
 0x074    PIC_RDO_COUNT   RW      0x000002FE  bits ``2d + 1 .. 2d``
                                              ``RDO_COUNT[d]``
-0x078    PIC_GUARD       RW      0x0A8C0960  bits 15:0 ``GUARD_SPLIT``, bits
+0x078    PIC_GUARD       RW      0x0A280A28  bits 15:0 ``GUARD_SPLIT``, bits
                                              31:16 ``GUARD_FALLBACK``
 =======  ==============  ======  ==========  ======================================
 
@@ -123,8 +123,8 @@ the shadow set, which PUSH copies into the configuration ring, so firmware can
 rewrite it at once for the next picture. The search settings in
 ``PIC_SEARCH`` to ``PIC_GUARD`` are defined in the algorithm specification
 (Search). Their reset values search every depth with the largest lists and
-RDO counts, try transform splits, and place the guard levels at 2,400 and
-2,700 nominal cycles. The other shadow registers reset to zero, so a PUSH
+RDO counts, try transform splits, and place both guard limits at 2,600
+nominal cycles. The other shadow registers reset to zero, so a PUSH
 straight after reset is refused for its picture size.
 
 Rate tables
@@ -190,8 +190,10 @@ Reason  Refused when
 3       width or height outside 64 to 4096 and 64 to 2160, not a multiple of
         8, QP above 51, a chroma offset outside -12 to 12, ``DEPTH_MIN`` above
         ``DEPTH_MAX``, ``DEPTH_MAX`` above 4, an ``RMD_CAP`` outside 1 to 10,
-        or an ``RDO_COUNT`` of 0 or above 2 at depths 0 and 4 or above 3
-        elsewhere
+        an ``RDO_COUNT`` of 0 or above 2 at depths 0 and 4 or above 3
+        elsewhere, ``GUARD_SPLIT`` above ``GUARD_FALLBACK``, or
+        ``GUARD_FALLBACK`` below 2,184 (3,080 when ``DEPTH_MIN`` is 4), the
+        largest reserve of a CTU plus the exit cost
 4       a base or stride not a multiple of 64 bytes, or a stride shorter than a
         row (P010: ``2 * W`` for both planes, planar: ``W`` and ``W / 2``); all
         three bases are checked, ``BASE_CR`` also for P010

@@ -129,7 +129,7 @@
 #define TPZ_PIC_SEARCH_RESET     0x00000140u
 #define TPZ_PIC_RMD_CAP_RESET    0x000AAAAAu
 #define TPZ_PIC_RDO_COUNT_RESET  0x000002FEu
-#define TPZ_PIC_GUARD_RESET      0x0A8C0960u
+#define TPZ_PIC_GUARD_RESET      0x0A280A28u
 
 /* Picture limits checked by PUSH */
 #define TPZ_MIN_WIDTH          64u
@@ -143,6 +143,8 @@
 #define TPZ_MIN_RMD_CAP        1u
 #define TPZ_MAX_RMD_CAP        10u
 #define TPZ_MAX_RDO_COUNT(d)   (((d) == 0u || (d) == 4u) ? 2u : 3u)
+/* Lowest GUARD_FALLBACK, with DEPTH_MIN up to 3 and at 4; GUARD_SPLIT may not exceed it */
+#define TPZ_MIN_GUARD_FALLBACK(depth_min) ((depth_min) == 4u ? 3080u : 2184u)
 #define TPZ_ADDR_ALIGN         64u
 #define TPZ_RING_DEPTH         10u
 #define TPZ_QUEUE_DEPTH        4u

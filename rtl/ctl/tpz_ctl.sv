@@ -92,8 +92,8 @@ module tpz_ctl
   localparam logic [DepthW-1:0] ResetDepthMax = 3'd4;
   localparam logic [NumDepths-1:0][RmdCapW-1:0] ResetRmdCap = {NumDepths{4'd10}};
   localparam logic [NumDepths-1:0][RdoCountW-1:0] ResetRdoCount = {2'd2, 2'd3, 2'd3, 2'd3, 2'd2};
-  localparam logic [GuardW-1:0] ResetGuardSplit = 16'd2400;
-  localparam logic [GuardW-1:0] ResetGuardFallback = 16'd2700;
+  localparam logic [GuardW-1:0] ResetGuardSplit = 16'd2600;
+  localparam logic [GuardW-1:0] ResetGuardFallback = 16'd2600;
 
   // Interrupt bits
   localparam int unsigned IrqPicDone = 0;
@@ -154,6 +154,7 @@ module tpz_ctl
   logic id_in_use;
   logic geometry_ok;
   logic search_ok;
+  logic guard_ok;
   logic [NumDepths-1:0] depth_ok;
   logic layout_ok;
   logic [WidthW+1:0] luma_row_bytes;
@@ -334,9 +335,15 @@ module tpz_ctl
     end
   end
 
+  // The fallback limit must hold the largest reserve of a CTU
+  assign guard_ok = shadow.guard_split <= shadow.guard_fallback
+      && shadow.guard_fallback >= (shadow.depth_min == DepthW'(MaxDepth)
+      ? GuardW'(GuardFloorNxn) : GuardW'(GuardFloor));
+
   assign search_ok = shadow.depth_min <= shadow.depth_max
       && shadow.depth_max <= DepthW'(MaxDepth)
-      && &depth_ok;
+      && &depth_ok
+      && guard_ok;
 
   // P010 rows hold two bytes per sample and interleave Cb with Cr, so both
   // planes need 2W bytes. Planar 8-bit needs W for luma and W/2 for chroma.

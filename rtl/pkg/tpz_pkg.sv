@@ -78,6 +78,11 @@ package tpz_pkg;
   localparam int unsigned RmdCapW = 4;
   localparam int unsigned RdoCountW = 2;
   localparam int unsigned GuardW = 16;
+
+  // Lowest legal GUARD_FALLBACK: 64 fallbacks of an 8x8 CU and the loop exit,
+  // 34 each for 2Nx2N and 48 for NxN alone
+  localparam int unsigned GuardFloor = 64 * 34 + 8;
+  localparam int unsigned GuardFloorNxn = 64 * 48 + 8;
   localparam int unsigned NominalW = 16;
 
   // Reference samples of a block up to 32x32: 2N left, corner, 2N above

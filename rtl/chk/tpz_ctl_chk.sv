@@ -212,6 +212,7 @@ module tpz_ctl_chk
   localparam logic [11:0] AddrPicSearch = 12'h06C;
   localparam logic [11:0] AddrPicRmdCap = 12'h070;
   localparam logic [11:0] AddrPicRdoCount = 12'h074;
+  localparam logic [11:0] AddrPicGuard = 12'h078;
   localparam int unsigned AlignW = 6;
   localparam int signed MaxOffset = 12;
 
@@ -240,6 +241,8 @@ module tpz_ctl_chk
   logic [2:0] model_depth_max;
   logic [4:0][3:0] model_rmd_cap;
   logic [4:0][1:0] model_rdo_count;
+  logic [15:0] model_guard_split;
+  logic [15:0] model_guard_fallback;
   logic [PicIdW-1:0] entry_id[RingDepth];
   logic [RingDepth-1:0] entry_used;
   logic [RingDepth-1:0] entry_reused;
@@ -273,6 +276,7 @@ module tpz_ctl_chk
       AddrPicSearch: old_word = {25'd0, model_depth_max, 1'b0, model_depth_min};
       AddrPicRmdCap: old_word = {12'd0, model_rmd_cap};
       AddrPicRdoCount: old_word = {22'd0, model_rdo_count};
+      AddrPicGuard: old_word = {model_guard_fallback, model_guard_split};
       default: old_word = '0;
     endcase
   end
@@ -301,6 +305,8 @@ module tpz_ctl_chk
       model_depth_max <= 3'd4;
       model_rmd_cap <= 20'hAAAAA;
       model_rdo_count <= 10'h2FE;
+      model_guard_split <= 16'd2600;
+      model_guard_fallback <= 16'd2600;
     end else if (access && pwrite) begin
       case (word)
         AddrPicId: model_pic_id <= new_word[PicIdW-1:0];
@@ -327,6 +333,10 @@ module tpz_ctl_chk
         end
         AddrPicRmdCap: model_rmd_cap <= new_word[19:0];
         AddrPicRdoCount: model_rdo_count <= new_word[9:0];
+        AddrPicGuard: begin
+          model_guard_split <= new_word[15:0];
+          model_guard_fallback <= new_word[31:16];
+        end
         default: ;
       endcase
     end
@@ -360,7 +370,9 @@ module tpz_ctl_chk
 
   // Search settings in range
   always_comb begin
-    search_bad = model_depth_min > model_depth_max || model_depth_max > 3'd4;
+    search_bad = model_depth_min > model_depth_max || model_depth_max > 3'd4
+        || model_guard_split > model_guard_fallback
+        || model_guard_fallback < (model_depth_min == 3'd4 ? 16'd3080 : 16'd2184);
     for (int unsigned d = 0; d < 5; d++) begin
       if (model_rmd_cap[d] == 4'd0 || model_rmd_cap[d] > 4'd10) search_bad = 1'b1;
       if (model_rdo_count[d] == 2'd0) search_bad = 1'b1;

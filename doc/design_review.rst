@@ -227,3 +227,116 @@ now states a lane latency per block size.
      - the nominal count is checked against the model in every top-level
        test; the assertion in tpz_tree's checker against measured cycles is
        switched off, because real cycles are 1.3 to 1.7 times the count
+
+Review of the first full-search build
+-------------------------------------
+
+The first build of the full search was bit-exact but ran at about twice its
+period. Reading its RTL and its traced runs against the schedule found the
+cases below. Each changed the architecture, and most changed the nominal
+count of the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 21
+     - The walk evaluated a CU's unsplit hypotheses only after its children,
+       so the two chains added up: 5,806 cycles per CTU in range {2,3} and
+       4,901 in {1,2} on 10-bit noise at QP 22
+     - serious
+     - two evaluation contexts, the parent's unsplit hypotheses beside its
+       children's subtree, the split comparison waiting for both; the count
+       charges the longer of the two
+     - ``make test-top``: ``cycles_guard_noise_*`` and
+       ``cycles_guard_mandel_*`` in every two-depth range with the nominal
+       check on
+   * - 22
+     - Chroma ran after the luma decision in two groups, so an 8x8 CU in
+       range {3,4} took about 150 cycles, 135 of them chroma, against 41
+     - serious
+     - chroma starts with its hypothesis' luma; chroma blocks of 4x4 and 8x8
+       run every distinct mode from the CU's start, larger ones the
+       first-ranked mode's five and the winner's new modes after the decision
+     - ``cycles_guard_*_depth34``; ``other_rank_every_size``, where a
+       candidate other than the first-ranked wins at every CU size
+   * - 23
+     - The nominal count read 1.3 to 1.7 times below the real cycles, so the
+       guard bounded nothing and its check was off
+     - serious
+     - every cost derived from the schedule as scheduled, with a chain part
+       and a lane-beat part (algorithm specification, Nominal count and
+       cycle guard)
+     - the nominal check of ``tpz_tree_chk`` in every top-level test and in
+       ``make perf``
+   * - 24
+     - A fixed fallback limit does not bound the CTU, because the fallbacks
+       of the rest of the CTU still add up after it: range {3,4} ended at a
+       count of 4,633 with both limits reached
+     - serious
+     - work is admitted only while the count, its cost and the reserve of
+       the rest of the CTU stay within the limit
+     - ``make test-model`` works the {3,4} example of the specification;
+       ``make test-top`` checks every CTU's count against GUARD_FALLBACK and
+       against the model
+   * - 25
+     - A loop job borrowed the other lane's cache port, so the 4x4 loop
+       slipped by up to 64 cycles when both lanes predicted blocks
+     - serious
+     - the loop path reads a small original store of its own, loaded ahead
+       for the CU being coded
+     - ``make test-rdo``: the loop turn asserted in ``tpz_rdo_chk`` on every
+       loop job, with block traffic on both lanes
+   * - 26
+     - The loop turn is 10 cycles, not 9, when the second-issued branch wins
+     - minor
+     - budgets and the count use 10; the next 8x8 CU is no longer issued
+       from the first-ranked candidate's reconstruction, because the guard
+       bounds the case it served
+     - ``make test-rdo``: loop chains with each branch winning
+   * - 27
+     - Chroma compared as results returned kept a mode that the winning luma
+       mode makes illegal, and never ran mode 34 where the winner makes it
+       legal
+     - serious
+     - the J of every chroma mode is kept and the mode is chosen after the
+       luma decision among the winner's legal modes
+     - ``other_rank_every_size``; ``chroma34_depth24``, where mode 34 wins
+       behind a luma winner in planar, 26, 10 or DC
+   * - 28
+     - The count fell below real time where the 4x4 loop hands over to work
+       that waits for the 2Nx2N/NxN decision
+     - serious
+     - an exit cost of 8 cycles in every CU with an NxN hypothesis and in
+       the lowest legal fallback limit
+     - ``loop_handover_depth24_mandel`` and
+       ``loop_handover_whole_range_saddle`` with the nominal check on
+   * - 29
+     - One best and current pair per lane cannot hold two contexts and their
+       chroma, and a 64x64 split trial had no buffer
+     - serious
+     - scratch per context and component, and the transform split of a
+       64x64 candidate decided per 32x32 node
+     - ``unsplit_wins_depth01`` and ``unsplit_wins_depth12``, where the
+       parent wins, bit-exact
+   * - 30
+     - The chroma re-run after a luma decision sat on the chain uncharged
+     - serious
+     - chroma up to 8x8 blocks runs every mode up front, and the re-run of
+       larger chroma is charged as always taken
+     - nominal check in ``cycles_guard_*_depth12`` and
+       ``cycles_guard_*_depth01``
+   * - 31
+     - Limit registers could be set so that the guard cannot hold the count
+       at the limit
+     - serious
+     - PUSH is refused when GUARD_SPLIT is above GUARD_FALLBACK or
+       GUARD_FALLBACK is below the largest reserve of a CTU plus the exit
+       cost
+     - ``apb_errors`` and ``guard_floor_limits``: refusals of both settings
+       and PUSHes at the lowest legal limits

@@ -2,8 +2,9 @@ Design review
 =============
 
 The architecture was reviewed before design work by reviewers who had only the
-requirements and the plan, a second reading of the plan added five cases, and
-the review of the first landed lanes added five more.
+requirements and the plan, a second reading of the plan added five cases, the
+review of the first landed lanes five more, and the review of the first
+full-search build eleven.
 Each row gives the failing case, its severity, the fix now in the
 specification or the reason for none, and the test or run that covers it.
 "Planned" names a test in the test plan that the current build cannot run yet,

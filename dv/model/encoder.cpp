@@ -16,15 +16,33 @@
 namespace tpz {
 
 uint32_t chain_cycles(int log2_size) {
-  constexpr uint32_t kChain[4] = {9, 30, 66, 212};
+  constexpr uint32_t kChain[4] = {10, 30, 66, 212};
   if (log2_size < 2 || log2_size > kMaxLog2Tb) throw std::logic_error("no chain cost for this size");
   return kChain[log2_size - 2];
 }
 
-// m dependent blocks on each of k chains sharing one lane, each block taking one beat per 16 samples
-uint32_t interleaved_cycles(uint32_t chain_length, uint32_t chains, int log2_size) {
-  const uint32_t beats = 1u << (2 * (log2_size - 2));
-  return chain_length * std::max(chain_cycles(log2_size), chains * beats);
+// Cost tables of 8x8 to 64x64 CUs
+NominalCost unsplit_cost(int log2_size, bool transform_split) {
+  constexpr uint32_t kChain[2][4] = {{34, 70, 282, 1064}, {48, 128, 338, 1288}};
+  constexpr uint32_t kBeats[2][4] = {{28, 112, 416, 1408}, {32, 192, 640, 2304}};
+  if (log2_size < 3 || log2_size > kCtuLog2) throw std::logic_error("no CU of this size");
+  return {kChain[transform_split][log2_size - 3], kBeats[transform_split][log2_size - 3]};
+}
+
+NominalCost fallback_cost(int log2_size) {
+  constexpr uint32_t kChain[4] = {34, 70, 216, 852};
+  constexpr uint32_t kBeats[4] = {6, 24, 96, 384};
+  if (log2_size < 3 || log2_size > kCtuLog2) throw std::logic_error("no CU of this size");
+  return {kChain[log2_size - 3], kBeats[log2_size - 3]};
+}
+
+NominalCost nxn_unsplit_cost(bool has_2nx2n) { return has_2nx2n ? NominalCost{48, 54} : NominalCost{48, 26}; }
+
+NominalCost nxn_fallback_cost() { return {48, 6}; }
+
+uint32_t guard_fallback_floor(int depth_min) {
+  const uint32_t eight = depth_min == 4 ? nxn_fallback_cost().chain : fallback_cost(3).chain;
+  return 64 * eight + kLoopExitCycles;
 }
 
 namespace {
@@ -166,7 +184,18 @@ class PictureEncoder {
   uint64_t rd(const Cost& cost) const { return rd_cost(cost.distortion, cost.rate, lambda_); }
   const RoughPu& rough_pu(int depth, int x, int y) const;
 
-  Outcome decide_cu(int x, int y, int depth);
+  struct CuShape {
+    bool coded = false;
+    bool inside = false;
+    bool has_2nx2n = false;
+    bool has_nxn = false;
+    bool explores_split = false;
+  };
+  CuShape shape(int x, int y, int depth) const;
+  NominalCost reserve(int x, int y, int depth) const;
+  bool admitted(const NominalCost& cost, const NominalCost& rest, uint32_t limit) const;
+
+  Outcome decide_cu(int x, int y, int depth, const NominalCost& rest, bool beside_above);
   CodingUnit code_2nx2n(int x, int y, int log2_size, const RoughPu& pu, bool try_split, bool fallback);
   CodingUnit code_nxn(int x, int y, bool fallback);
   Cost code_luma_node(CodingUnit& cu, TransformNode& node, int mode, bool try_split);
@@ -185,17 +214,18 @@ class PictureEncoder {
   CodingState state_;
   RoughCtu rough_;
   RoughCtu left_rough_;
-  uint32_t nominal_ = 0;
+  NominalCost count_;
   bool guard_split_reached_ = false;
   bool guard_fallback_reached_ = false;
 };
 
 CtuPackets PictureEncoder::encode_ctu(int ctu_x, int ctu_y, bool last) {
   rough_ = rough_search_ctu(cfg_, tables_, source_.planes[kLuma], ctu_x, ctu_y, ctu_x > 0 ? &left_rough_ : nullptr);
-  nominal_ = 0;
+  count_ = NominalCost{};
   guard_split_reached_ = false;
   guard_fallback_reached_ = false;
-  const Outcome outcome = decide_cu(kCtuSize * ctu_x, kCtuSize * ctu_y, 0);
+  const Outcome outcome = decide_cu(kCtuSize * ctu_x, kCtuSize * ctu_y, 0, NominalCost{}, false);
+  const uint32_t nominal = std::max(count_.chain, (count_.beats + 1) / 2);
 
   HeaderRecord header;
   header.pic_id = cfg_.pic_id;
@@ -215,7 +245,9 @@ CtuPackets PictureEncoder::encode_ctu(int ctu_x, int ctu_y, bool last) {
   packets.cx = ctu_x;
   packets.cy = ctu_y;
   packets.distortion = 0;
-  packets.nominal_count = nominal_;
+  packets.nominal_count = nominal;
+  packets.chain_count = count_.chain;
+  packets.beat_count = count_.beats;
   packets.guard_split_reached = guard_split_reached_;
   packets.guard_fallback_reached = guard_fallback_reached_;
   uint64_t rate = 0;
@@ -231,7 +263,7 @@ CtuPackets PictureEncoder::encode_ctu(int ctu_x, int ctu_y, bool last) {
     throw std::logic_error("CTU cost differs from the sum of its decisions");
   }
   packets.rate = uint32_t(rate);
-  beats.push_back(pack_stats(nominal_, guard_split_reached_, guard_fallback_reached_));
+  beats.push_back(pack_stats(nominal, guard_split_reached_, guard_fallback_reached_));
   beats.push_back(pack_trailer(packets.distortion, packets.rate));
   packets.syn = make_packet(beats, header.first);
   packets.rec = recon_packet(header_beat, state_, ctu_x, ctu_y);
@@ -245,50 +277,93 @@ const RoughPu& PictureEncoder::rough_pu(int depth, int x, int y) const {
   return pu;
 }
 
-Outcome PictureEncoder::decide_cu(int x, int y, int depth) {
+PictureEncoder::CuShape PictureEncoder::shape(int x, int y, int depth) const {
+  CuShape cu;
+  const int size = kCtuSize >> depth;
+  cu.coded = x < state_.width() && y < state_.height();
+  if (!cu.coded) return cu;
+  cu.inside = x + size <= state_.width() && y + size <= state_.height();
+  cu.has_2nx2n = cu.inside && depth >= cfg_.depth_min;
+  cu.has_nxn = cu.inside && depth == 3 && cfg_.depth_max == 4;
+  cu.explores_split = !cu.inside || (depth < 3 && depth < cfg_.depth_max);
+  return cu;
+}
+
+// What the fallback walk charges for a CU
+NominalCost PictureEncoder::reserve(int x, int y, int depth) const {
+  const CuShape cu = shape(x, y, depth);
+  if (!cu.coded) return {};
+  if (cu.has_2nx2n) return fallback_cost(kCtuLog2 - depth);
+  if (cu.has_nxn) return nxn_fallback_cost();
+  NominalCost sum;
+  const int half = (kCtuSize >> depth) / 2;
+  for (int k = 0; k < 4; ++k) sum += reserve(x + half * (k & 1), y + half * (k >> 1), depth + 1);
+  return sum;
+}
+
+bool PictureEncoder::admitted(const NominalCost& cost, const NominalCost& rest, uint32_t limit) const {
+  const uint64_t chain = uint64_t(count_.chain) + cost.chain + rest.chain;
+  const uint64_t beats = uint64_t(count_.beats) + cost.beats + rest.beats;
+  return chain <= limit && (beats + 1) / 2 <= limit;
+}
+
+Outcome PictureEncoder::decide_cu(int x, int y, int depth, const NominalCost& rest, bool beside_above) {
   Outcome outcome;
+  const CuShape shape_of_cu = shape(x, y, depth);
+  if (!shape_of_cu.coded) return outcome;
   const int log2_size = kCtuLog2 - depth;
   const int size = 1 << log2_size;
-  if (x >= state_.width() || y >= state_.height()) return outcome;
-  const bool inside = x + size <= state_.width() && y + size <= state_.height();
-
-  // Guard
-  const bool no_transform_split = nominal_ >= cfg_.guard_split;
-  const bool fallback = nominal_ >= cfg_.guard_fallback;
-  guard_split_reached_ = guard_split_reached_ || no_transform_split;
-  guard_fallback_reached_ = guard_fallback_reached_ || fallback;
-
-  // Hypotheses
-  const bool has_2nx2n = inside && depth >= cfg_.depth_min;
-  const bool has_nxn = inside && depth == 3 && cfg_.depth_max == 4;
+  const int half = size / 2;
+  const bool has_2nx2n = shape_of_cu.has_2nx2n;
+  const bool has_nxn = shape_of_cu.has_nxn;
   const bool has_unsplit = has_2nx2n || has_nxn;
-  const bool explores_split = !inside || (depth < 3 && depth < cfg_.depth_max && !(fallback && has_unsplit));
-  const bool flag_coded = inside && log2_size > 3;
-  const int block_log2 = std::min(log2_size, kMaxLog2Tb);
-  const uint32_t blocks = log2_size > kMaxLog2Tb ? 4 : 1;
-  const bool try_split = cfg_.tu_split && block_log2 >= 3 && !has_nxn && !no_transform_split && !fallback;
-  const RoughPu* pu = has_2nx2n ? &rough_pu(depth, x, y) : nullptr;
+  const bool flag_coded = shape_of_cu.inside && log2_size > 3;
 
-  // Nominal cost of the unsplit hypotheses
-  const int chroma_log2 = std::max(block_log2 - 1, 2);
-  if (fallback) {
-    if (has_2nx2n) {
-      nominal_ += blocks * chain_cycles(block_log2) + kDecisionCycles + blocks * chain_cycles(chroma_log2) +
-                  kDecisionCycles;
-    } else if (has_nxn) {
-      nominal_ += 4 * (chain_cycles(2) + kDecisionCycles) + chain_cycles(2) + kDecisionCycles;
+  // Children's reserves
+  std::array<NominalCost, 4> child_reserve{};
+  NominalCost children;
+  if (shape_of_cu.explores_split) {
+    for (int k = 0; k < 4; ++k) {
+      child_reserve[k] = reserve(x + half * (k & 1), y + half * (k >> 1), depth + 1);
+      children += child_reserve[k];
     }
-  } else {
-    if (has_2nx2n) {
-      const uint32_t split = try_split ? 1 : 0;
-      nominal_ += blocks * std::max(chain_cycles(block_log2), 4 * split * chain_cycles(block_log2 - 1)) +
-                  kDecisionCycles;
-      const bool chroma_split = try_split && block_log2 >= 4;
-      const uint32_t chain_length = chroma_split ? 4 * blocks : blocks;
-      nominal_ += interleaved_cycles(chain_length, 5, chroma_split ? block_log2 - 2 : chroma_log2) + kDecisionCycles;
-    }
-    if (has_nxn) nominal_ += 4 * (chain_cycles(2) + kDecisionCycles) + chain_cycles(2) + kDecisionCycles;
   }
+
+  // Admission of the full search, then of the transform split
+  const bool beside = has_unsplit && shape_of_cu.explores_split && !beside_above;
+  auto unsplit_of = [&](bool split) { return has_nxn ? nxn_unsplit_cost(has_2nx2n) : unsplit_cost(log2_size, split); };
+  auto full_search = [&](bool split) {
+    const NominalCost unsplit = unsplit_of(split);
+    if (!shape_of_cu.explores_split) return unsplit;
+    const uint32_t chain = beside ? std::max(unsplit.chain, children.chain) + kDecisionCycles
+                                  : unsplit.chain + children.chain + kDecisionCycles;
+    return NominalCost{chain, unsplit.beats + children.beats};
+  };
+  bool fallback = false;
+  bool try_split = false;
+  if (has_unsplit) {
+    fallback = !admitted(full_search(false), rest, cfg_.guard_fallback);
+    const bool split_wanted = !fallback && cfg_.tu_split && has_2nx2n && !has_nxn;
+    try_split = split_wanted && admitted(full_search(true), rest, cfg_.guard_split);
+    guard_split_reached_ = guard_split_reached_ || (split_wanted && !try_split);
+    guard_fallback_reached_ = guard_fallback_reached_ || fallback;
+  }
+  const bool explores_split = shape_of_cu.explores_split && !fallback;
+
+  // Counting on entry; a CU beside its children adds its chain after them
+  uint32_t beside_end = 0;
+  if (fallback) {
+    count_ += has_2nx2n ? fallback_cost(log2_size) : nxn_fallback_cost();
+  } else if (has_unsplit) {
+    const NominalCost unsplit = unsplit_of(try_split);
+    count_.beats += unsplit.beats;
+    if (beside) {
+      beside_end = count_.chain + unsplit.chain;
+    } else {
+      count_.chain += unsplit.chain;
+    }
+  }
+  const RoughPu* pu = has_2nx2n ? &rough_pu(depth, x, y) : nullptr;
 
   // Unsplit
   CodingUnit unsplit;
@@ -313,12 +388,14 @@ Outcome PictureEncoder::decide_cu(int x, int y, int depth) {
     return outcome;
   }
 
-  // Split
+  // Split, each child carrying the reserves after it and this CU's open decision
   RegionCopy keep;
   if (has_unsplit) keep = state_.save(x, y, log2_size);
-  const int half = size / 2;
   for (int k = 0; k < 4; ++k) {
-    Outcome child = decide_cu(x + half * (k & 1), y + half * (k >> 1), depth + 1);
+    NominalCost child_rest = rest;
+    if (has_unsplit) child_rest.chain += kDecisionCycles;
+    for (int later = k + 1; later < 4; ++later) child_rest += child_reserve[later];
+    Outcome child = decide_cu(x + half * (k & 1), y + half * (k >> 1), depth + 1, child_rest, beside_above || beside);
     outcome.cost += child.cost;
     for (CodingUnit& cu : child.cus) outcome.cus.push_back(std::move(cu));
   }
@@ -330,7 +407,7 @@ Outcome PictureEncoder::decide_cu(int x, int y, int depth) {
   }
   if (!has_unsplit) return outcome;
 
-  nominal_ += kDecisionCycles;
+  count_.chain = std::max(count_.chain, beside_end) + kDecisionCycles;
   if (rd(outcome.cost) < rd(Cost{unsplit.distortion, unsplit.rate})) return outcome;
   state_.restore(keep);
   Outcome kept;
@@ -621,6 +698,10 @@ void check_config(const PicConfig& cfg, int tag) {
     if (cfg.rmd_cap[depth] < 1 || cfg.rmd_cap[depth] > 10 || cfg.rdo_count[depth] < 1 || cfg.rdo_count[depth] > most) {
       throw std::invalid_argument("list length out of range");
     }
+  }
+  if (cfg.guard_split > cfg.guard_fallback || cfg.guard_fallback < guard_fallback_floor(cfg.depth_min) ||
+      cfg.guard_fallback > 65535) {
+    throw std::invalid_argument("guard limits that PUSH refuses");
   }
 }
 

@@ -26,8 +26,8 @@ struct PicConfig {
   bool strong_smooth = false;
   std::array<int, 5> rmd_cap = {10, 10, 10, 10, 10};
   std::array<int, 5> rdo_count = {2, 3, 3, 3, 2};
-  uint32_t guard_split = 2400;
-  uint32_t guard_fallback = 2700;
+  uint32_t guard_split = 2600;
+  uint32_t guard_fallback = 2600;
 };
 
 struct Tables {
@@ -49,10 +49,14 @@ struct CtuPackets {
   uint64_t distortion;
   uint32_t rate;
 
-  // Statistics beat
+  // Statistics beat, the count being max(chain_count, ceil(beat_count / 2))
   uint32_t nominal_count;
   bool guard_split_reached;
   bool guard_fallback_reached;
+
+  // Both parts of the count at the end of the CTU
+  uint32_t chain_count = 0;
+  uint32_t beat_count = 0;
 };
 
 using MemRead = std::function<uint8_t(uint64_t addr)>;

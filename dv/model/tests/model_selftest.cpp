@@ -651,7 +651,7 @@ void test_reset_settings() {
   const uint32_t search = 0x140;
   const uint32_t rmd_cap = 0xAAAAA;
   const uint32_t rdo_count = 0x2FE;
-  const uint32_t guard = 0x0A8C0960;
+  const uint32_t guard = 0x0A280A28;
   bool ok = cfg.depth_min == int(search & 7) && cfg.depth_max == int((search >> 4) & 7) &&
             cfg.tu_split == bool((search >> 8) & 1) && cfg.strong_smooth == bool((search >> 9) & 1) &&
             cfg.guard_split == (guard & 0xFFFF) && cfg.guard_fallback == guard >> 16;
@@ -742,38 +742,106 @@ void test_half_satd() {
   }
 }
 
+// The chain column of the cost tables from c(2..5) = 10, 30, 66, 212, H = 4 and the chroma re-run K
+void test_cost_tables() {
+  bool ok = true;
+  for (int log2_size = 3; log2_size <= 6; ++log2_size) {
+    const int block = std::min(log2_size, 5);
+    const uint32_t blocks = log2_size == 6 ? 4 : 1;
+    const uint32_t rerun = log2_size >= 5 ? chain_cycles(log2_size - 1) : 0;
+    for (bool split : {false, true}) {
+      const uint32_t trial = split ? 4 * chain_cycles(block - 1) + kDecisionCycles : 0;
+      ok = ok && unsplit_cost(log2_size, split).chain ==
+                     blocks * std::max(chain_cycles(block), trial) + kDecisionCycles + rerun;
+    }
+    const uint32_t beats = 1u << (2 * (block - 2));
+    const uint32_t chroma_beats = 1u << (2 * (log2_size - 3));
+    ok = ok && fallback_cost(log2_size).chain == blocks * chain_cycles(block) + kDecisionCycles &&
+         fallback_cost(log2_size).beats == blocks * beats + 2 * chroma_beats;
+  }
+  check(ok, "unsplit and fallback chains follow the chain costs");
+  check(nxn_unsplit_cost(true).chain == std::max(chain_cycles(3) + kDecisionCycles, 4 * chain_cycles(2)) +
+                                            kLoopExitCycles &&
+            nxn_unsplit_cost(false).chain == 4 * chain_cycles(2) + kLoopExitCycles,
+        "NxN chains");
+  check(guard_fallback_floor(0) == 2184 && guard_fallback_floor(3) == 2184 && guard_fallback_floor(4) == 3080,
+        "lowest GUARD_FALLBACK");
+}
+
+// PUSH refuses these limits, so the model does too
+void test_guard_refusal() {
+  struct Limits {
+    int depth_min;
+    uint32_t split;
+    uint32_t fallback;
+    bool legal;
+  };
+  const Limits cases[] = {{0, 2184, 2184, true},  {3, 0, 2183, false},    {3, 2601, 2600, false},
+                          {4, 3080, 3080, true},  {4, 2600, 3079, false}, {0, 65535, 65535, true}};
+  for (const Limits& limits : cases) {
+    PicConfig cfg{};
+    cfg.qp = 32;
+    cfg.depth_min = limits.depth_min;
+    cfg.guard_split = limits.split;
+    cfg.guard_fallback = limits.fallback;
+    bool refused = false;
+    try {
+      encode_and_decode(cfg, {64, 64, false, true}, pattern_values(kFlatMid, 0));
+    } catch (const std::invalid_argument&) {
+      refused = true;
+    }
+    check(refused != limits.legal, "guard limits " + std::to_string(limits.split) + " and " +
+                                       std::to_string(limits.fallback) + " from depth " +
+                                       std::to_string(limits.depth_min));
+  }
+}
+
 struct NominalCase {
   const char* name;
+  uint32_t width;
+  int ctu;
   int depth_min;
   int depth_max;
   uint32_t guard_split;
   uint32_t guard_fallback;
-  uint32_t nominal;
+  uint32_t chain;
+  uint32_t beats;
   bool split_reached;
   bool fallback_reached;
 };
 
-// Counts worked from the chain costs c(2..5) = 9, 30, 66, 212, the beat counts 1, 4, 16, 64 and H = 4 on a
-// mid-grey CTU, with interleaved chains costing m * max(c, k * b)
+// Counts depend on the CU structure alone, so mid-grey pictures serve. Worked by hand from the cost tables,
+// with the rest of every CU the reserves after it plus H for each open decision above it.
 void test_nominal_count() {
   const NominalCase cases[] = {
-      // 64x64 adds 4 * max(212, 264) + 4 and 16 * max(30, 20) + 4, reaching 1544. The first 32x32 adds
-      // 268 + 124, its first 16x16 124 + 40 and four 8x8 CUs of 34 + 13 + 52 + 13, the last entered at 2436
-      // past the split guard; with the decision 2552. The next 16x16 adds 70 + 34, its first 8x8 112, and
-      // its other three take the fallback at 34 + 13 each: 2913 with the decision. The last two 16x16 CUs
-      // fall back at 70 + 34, the 32x32 decision adds 4, three 32x32 fallbacks 216 + 70 each, and the 64x64
-      // decision 4.
-      {"reset settings", 0, 4, 2400, 2700, 2913 + 2 * 104 + 4 + 3 * 286 + 4, true, true},
-      // Sixteen 16x16 CUs of max(66, 120) + 4 and 4 * max(9, 5) + 4
-      {"16x16 only", 2, 2, 65535, 65535, 16 * (124 + 40), false, false},
-      // Sixty-four NxN CUs of 4 * (9 + 4) and 9 + 4
-      {"NxN only", 4, 4, 65535, 65535, 64 * 65, false, false},
-      // 8x8 CUs with both hypotheses and no transform split, 30 + 4 and 9 + 4, then NxN 52 and 13
-      {"8x8 and NxN", 3, 4, 65535, 65535, 64 * 112, false, false},
-      // Fallback at once, 4 * 212 + 4 and 4 * 66 + 4
-      {"fallback at once", 0, 4, 2400, 0, 852 + 268, false, true},
-      // Four 32x32 CUs without transform split, 212 + 4 and max(66, 80) + 4
-      {"no transform split", 1, 1, 0, 65535, 4 * (216 + 84), true, false},
+      // The specification's example: CUs 0 to 29 at 48 and 54, the other 34 fallbacks at 34 and 6
+      {"range {3,4}", 64, 0, 3, 4, 2600, 2600, 30 * 48 + 34 * 34, 30 * 54 + 34 * 6, false, true},
+      // The 64x64 CU beside its children with the split, 1288 and 2304. Each 32x32 child is admitted with
+      // the split at 338 and 640, and the decision makes max(4 * 338, 1288) + 4.
+      {"64x64 in {0,1}", 64, 0, 0, 1, 2600, 2600, 4 * 338 + 4, 2304 + 4 * 640, false, false},
+      // Split limit 1200: the 64x64 split (1292) is refused, so 1064 and 1408. Child 0 takes the split
+      // (990 and 1168), child 1 not on beats (1440), child 2 not on beats (1600), child 3 not on chain
+      // (902 + 338 + 4), which gives max(338 + 3 * 282, 1064) + 4 and 1408 + 640 + 3 * 416.
+      {"64x64 in {0,1}, split limit", 64, 0, 0, 1, 1200, 2600, 338 + 3 * 282 + 4, 1408 + 640 + 3 * 416, true, false},
+      // 32x32 CUs beside their children, 16x16 CUs walked with theirs. CU 0 adds 338 and 640, four 16x16
+      // CUs of 128 + 4 * 48 + 4 and 192 + 4 * 32, ending at max(1296, 338) + 4 = 1300 and 1920. In CU 1
+      // two 16x16 CUs do the same (1948, 3200) and the other two take the fallback at 2664, ending at 2092
+      // and 3248. CU 2 is admitted at 2594 without the split (2650) and all its 16x16 CUs fall back at
+      // 2732, ending at max(2372, 2374) + 4 = 2378 and 3760, and CU 3 falls back at 2664.
+      {"range {1,3}", 64, 0, 1, 3, 2600, 2600, 2378 + 216, 3760 + 96, true, true},
+      // Right CTU of a 112x64 picture in {1,2}: 32x32 CUs at (0,0) and (0,32) beside their children, and
+      // 16x16 CUs at x = 32 under forced splits. The limit 1200 refuses the split from the second 32x32
+      // CU on, at 1254 or 1256 every time, so 516 and 1408 for the first 32x32, 128 and 192 for each of
+      // the next two 16x16 CUs, max(772 + 4 * 70, 772 + 282) + 4 and 416 + 4 * 112 for the second 32x32,
+      // and 70 and 112 for each of the last two.
+      {"picture edge", 112, 1, 1, 2, 1200, 2600, 1058 + 2 * 70, 1408 + 2 * 192 + 416 + 4 * 112 + 2 * 112, true,
+       false},
+      // The same CTU without the split limit: 516, 256, 516 and 256 in chain, 1408, 384, 1408 and 384 in beats
+      {"picture edge, no split limit", 112, 1, 1, 2, 2600, 2600, 1544, 3584, false, false},
+      // Sixty-four NxN CUs of 48 and 26, each admitted at exactly 64 * 48 = 3072
+      {"NxN only", 64, 0, 4, 4, 3080, 3080, 64 * 48, 64 * 26, false, false},
+      // Sixteen 16x16 CUs with the split, beside their 8x8 children: max(128, 4 * 48) + 4 and 192 + 4 * 32
+      {"range {2,3} without limits", 64, 0, 2, 3, 65535, 65535, 16 * 196, 16 * 320, false, false},
   };
   for (const NominalCase& test : cases) {
     PicConfig cfg{};
@@ -782,57 +850,84 @@ void test_nominal_count() {
     cfg.depth_max = test.depth_max;
     cfg.guard_split = test.guard_split;
     cfg.guard_fallback = test.guard_fallback;
-    const Encoded encoded = encode_and_decode(cfg, {64, 64, false, true}, pattern_values(kFlatMid, 0));
-    const CtuPackets& ctu = encoded.ctus[0];
-    check(ctu.nominal_count == test.nominal && ctu.guard_split_reached == test.split_reached &&
-              ctu.guard_fallback_reached == test.fallback_reached,
-          std::string("nominal count, ") + test.name);
+    const Encoded encoded = encode_and_decode(cfg, {test.width, 64, false, true}, pattern_values(kFlatMid, 0));
+    const CtuPackets& ctu = encoded.ctus[size_t(test.ctu)];
+    const uint32_t nominal = std::max(test.chain, (test.beats + 1) / 2);
+    const bool ok = ctu.chain_count == test.chain && ctu.beat_count == test.beats && ctu.nominal_count == nominal &&
+                    ctu.guard_split_reached == test.split_reached &&
+                    ctu.guard_fallback_reached == test.fallback_reached;
+    if (!ok) {
+      std::printf("  %s: chain %u beats %u count %u flags %d %d\n", test.name, ctu.chain_count, ctu.beat_count,
+                  ctu.nominal_count, ctu.guard_split_reached, ctu.guard_fallback_reached);
+    }
+    check(ok, std::string("nominal count, ") + test.name);
+    check(ctu.nominal_count <= test.guard_fallback, std::string("count within GUARD_FALLBACK, ") + test.name);
     check(encoded.decoded, std::string("decode path, ") + test.name);
   }
 }
 
-// Sixteen 16x16 CUs on noise. CUs 0 and 1 cost 124 + 40 each, CU 2 meets the split guard and CU 3 enters
-// below the fallback guard, each costing 70 + 34, and the twelve from CU 4 on take the fallback at 70 + 34.
+// Every depth range at the lowest legal limits, on noise with picture edges, stays within GUARD_FALLBACK
+void test_count_bound() {
+  bool ok = true;
+  for (int depth_min = 0; depth_min <= 4; ++depth_min) {
+    for (int depth_max = depth_min; depth_max <= 4; ++depth_max) {
+      PicConfig cfg{};
+      cfg.qp = 22;
+      cfg.depth_min = depth_min;
+      cfg.depth_max = depth_max;
+      cfg.guard_fallback = guard_fallback_floor(depth_min);
+      cfg.guard_split = cfg.guard_fallback / 2;
+      const Encoded encoded = encode_and_decode(cfg, {120, 72, false, true}, pattern_values(kNoise, 3));
+      for (const CtuPackets& ctu : encoded.ctus) {
+        ok = ok && ctu.chain_count <= cfg.guard_fallback && (ctu.beat_count + 1) / 2 <= cfg.guard_fallback;
+      }
+      ok = ok && encoded.decoded;
+    }
+  }
+  check(ok, "count within the lowest GUARD_FALLBACK in every depth range");
+}
+
+// The specification's example on noise: CUs 30 to 63 take the fallback, coding 2Nx2N with the first
+// candidate of the store entry and the derived chroma mode
 void test_guard_levels() {
   PicConfig cfg{};
   cfg.qp = 22;
-  cfg.depth_min = 2;
-  cfg.depth_max = 2;
-  cfg.guard_split = 300;
-  cfg.guard_fallback = 500;
+  cfg.depth_min = 3;
+  cfg.depth_max = 4;
   const Layout layout{64, 64, false, true};
   const Encoded encoded = encode_and_decode(cfg, layout, pattern_values(kNoise, 7));
   const CtuPackets& ctu = encoded.ctus[0];
-  check(ctu.nominal_count == 2 * 164 + 14 * 104 && ctu.guard_split_reached && ctu.guard_fallback_reached,
-        "nominal count across both guards");
+  check(ctu.nominal_count == 2596 && ctu.beat_count == 1824 && !ctu.guard_split_reached && ctu.guard_fallback_reached,
+        "noise in {3,4} ends at 2,596 with the fallback");
 
   const PacketRecords records = parse_records(ctu.syn);
-  bool fallback_ok = records.cus.size() == 16;
-  for (size_t index = 4; fallback_ok && index < records.cus.size(); ++index) {
-    fallback_ok = records.cus[index].chroma_index == 4;
-  }
-  bool no_split_after_guard = true;
-  for (const TtRecord& node : records.nodes) {
-    const int order = zscan_index(node.x4, node.y4) >> 4;
-    if (order >= 2 && node.split) no_split_after_guard = false;
-  }
-  check(fallback_ok, "fallback CUs code the derived chroma mode");
-  check(no_split_after_guard, "no transform split once the split guard is met");
-  check(encoded.decoded, "decode path across the guards");
-
-  // Fallback luma is the first rough candidate
   const RoughCtu rough = rough_search_picture(cfg, Tables::defaults(), encoded.memory.expected[kLuma])[0];
   CodingState modes(64, 64, 10);
-  bool first_candidate = true;
-  for (size_t index = 0; index < records.cus.size(); ++index) {
-    const int x = 8 * records.cus[index].x8;
-    const int y = 8 * records.cus[index].y8;
-    const LumaModeSyntax syntax{records.cus[index].pu[0].prev_flag, records.cus[index].pu[0].value};
-    const int mode = luma_mode_from_syntax(syntax, modes.most_probable_modes(x, y));
-    modes.set_luma_mode(x, y, 4, mode);
-    if (index >= 4) first_candidate = first_candidate && mode == rough.pus[pu_index(2, x, y)].modes[0];
+  bool fallback_ok = records.cus.size() == 64;
+  bool full_search_seen = false;
+  for (size_t index = 0; fallback_ok && index < records.cus.size(); ++index) {
+    const CuRecord& cu = records.cus[index];
+    const int x = 8 * cu.x8;
+    const int y = 8 * cu.y8;
+    int first_mode = 0;
+    for (int pu = 0; pu < (cu.part_nxn ? 4 : 1); ++pu) {
+      const int pu_x = x + (cu.part_nxn ? 4 * (pu & 1) : 0);
+      const int pu_y = y + (cu.part_nxn ? 4 * (pu >> 1) : 0);
+      const LumaModeSyntax syntax{cu.pu[pu].prev_flag, cu.pu[pu].value};
+      const int mode = luma_mode_from_syntax(syntax, modes.most_probable_modes(pu_x, pu_y));
+      modes.set_luma_mode(pu_x, pu_y, cu.part_nxn ? 2 : 3, mode);
+      if (pu == 0) first_mode = mode;
+    }
+    if (index < 30) {
+      full_search_seen = full_search_seen || cu.part_nxn || cu.chroma_index != 4 ||
+                         first_mode != rough.pus[pu_index(3, x, y)].modes[0];
+    } else {
+      fallback_ok = !cu.part_nxn && cu.chroma_index == 4 && first_mode == rough.pus[pu_index(3, x, y)].modes[0];
+    }
   }
-  check(first_candidate, "fallback CUs code their first rough candidate");
+  check(fallback_ok, "fallback CUs code 2Nx2N with their first candidate and the derived chroma mode");
+  check(full_search_seen, "admitted CUs take NxN, another candidate or another chroma mode");
+  check(encoded.decoded, "decode path across the fallback");
 }
 
 // 200 = 3 * 64 + 8, so the last CTU column holds one column of 8x8 CUs reached by forced splits
@@ -949,7 +1044,10 @@ int main() {
   test_rough_lists();
   test_rough_flat_tie();
   test_half_satd();
+  test_cost_tables();
+  test_guard_refusal();
   test_nominal_count();
+  test_count_bound();
   test_guard_levels();
   test_implicit_split();
   test_structures_round_trip();

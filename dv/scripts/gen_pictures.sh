@@ -49,6 +49,7 @@ test_pictures=(
 
 perf_pictures=(
   "noise 3840x2160 color=size=3840x2160,$noise"
+  "mandel 3840x2160 mandelbrot=size=3840x2160"
 )
 
 if [[ $set_name == perf ]]; then

@@ -35,7 +35,7 @@ constexpr uint32_t kPicGuard = 0x078;
 constexpr uint32_t kPicSearchReset = 0x00000140;
 constexpr uint32_t kPicRmdCapReset = 0x000aaaaa;
 constexpr uint32_t kPicRdoCountReset = 0x000002fe;
-constexpr uint32_t kPicGuardReset = 0x0a8c0960;
+constexpr uint32_t kPicGuardReset = 0x0a280a28;
 
 // Rate table banks
 constexpr uint32_t kTableBank[2] = {0x400, 0x800};

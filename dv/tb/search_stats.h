@@ -26,6 +26,13 @@ struct SearchStats {
   int split8_won = 0;
   int split8_other_rank = 0;
 
+  // Every CU size
+  int other_rank[4] = {};
+  int chroma34 = 0;
+  int unsplit_won = 0;
+  int nxn_under_parent = 0;
+  int mixed_ctus = 0;
+
   // Named counters for --expect-min
   std::map<std::string, int> named() const {
     return {{"nxn_cus", nxn_cus},
@@ -36,7 +43,15 @@ struct SearchStats {
             {"nxn_lost", nxn_lost},
             {"split8_trials", split8_trials},
             {"split8_won", split8_won},
-            {"split8_other_rank", split8_other_rank}};
+            {"split8_other_rank", split8_other_rank},
+            {"other_rank8", other_rank[0]},
+            {"other_rank16", other_rank[1]},
+            {"other_rank32", other_rank[2]},
+            {"other_rank64", other_rank[3]},
+            {"chroma34", chroma34},
+            {"unsplit_won", unsplit_won},
+            {"nxn_under_parent", nxn_under_parent},
+            {"mixed_ctus", mixed_ctus}};
   }
 
   void add(const SearchStats& other) {
@@ -49,15 +64,24 @@ struct SearchStats {
     split8_trials += other.split8_trials;
     split8_won += other.split8_won;
     split8_other_rank += other.split8_other_rank;
+    for (int size = 0; size < 4; ++size) other_rank[size] += other.other_rank[size];
+    chroma34 += other.chroma34;
+    unsplit_won += other.unsplit_won;
+    nxn_under_parent += other.nxn_under_parent;
+    mixed_ctus += other.mixed_ctus;
   }
 
   std::string text() const {
-    char line[320];
+    char line[640];
     std::snprintf(line, sizeof line,
                   "NxN CUs %d, PUs on the first candidate %d and the second %d, rank changes %d in "
-                  "%d mixed CUs, 2Nx2N over NxN %d, 8x8 split trials %d won %d, other rank %d",
+                  "%d mixed CUs, 2Nx2N over NxN %d, 8x8 split trials %d won %d, other rank %d, "
+                  "later candidates at 8x8 to 64x64 %d/%d/%d/%d, chroma 34 %d, unsplit over split "
+                  "%d, NxN with 16x16 in range %d, CTUs of NxN and larger CUs %d",
                   nxn_cus, nxn_pu_rank[0], nxn_pu_rank[1], nxn_switches, nxn_mixed_cus, nxn_lost,
-                  split8_trials, split8_won, split8_other_rank);
+                  split8_trials, split8_won, split8_other_rank, other_rank[0], other_rank[1],
+                  other_rank[2], other_rank[3], chroma34, unsplit_won, nxn_under_parent,
+                  mixed_ctus);
     return line;
   }
 };
@@ -75,8 +99,30 @@ inline SearchStats search_stats(const SyntaxView& view,
   SearchStats stats;
   if (view.split_guard || view.fallback_guard) return stats;
 
+  bool has_nxn = false;
+  bool has_large = false;
   for (size_t i = 0; i < view.cus.size() && i < pu_modes.size(); ++i) {
     const CuRecord& cu = view.cus[i];
+    const int depth = 6 - cu.log2_size;
+    has_nxn = has_nxn || cu.nxn;
+    has_large = has_large || cu.log2_size > 3;
+
+    // Chroma candidate 0 to 3 equal to the luma mode, so coded as 34
+    const int chroma_list[4] = {0, 26, 10, 1};
+    if (cu.chroma_index < 4 && pu_modes[i][0] == chroma_list[cu.chroma_index]) ++stats.chroma34;
+
+    if (!cu.nxn) {
+      const tpz::RoughPu& entry = rough.pus[size_t(tpz::pu_index(depth, cu.x, cu.y))];
+      int rank = store_rank(entry, pu_modes[i][0]);
+      if (rank < 0) throw std::logic_error("2Nx2N mode missing from its store entry");
+      stats.other_rank[cu.log2_size - 3] += rank > 0;
+
+      // The split was explored beside this CU and lost
+      stats.unsplit_won += depth >= search.depth_min && depth < search.depth_max && depth < 3;
+    }
+
+    // NxN CUs in a range with 16x16 CUs, where the loop hands over to the 16x16 decision
+    if (cu.nxn && search.depth_min <= 2) ++stats.nxn_under_parent;
     if (cu.log2_size != 3) continue;
 
     // NxN PUs by rank in their store entries
@@ -110,6 +156,7 @@ inline SearchStats search_stats(const SyntaxView& view,
       stats.split8_other_rank += store_rank(entry, pu_modes[i][0]) > 0;
     }
   }
+  stats.mixed_ctus += has_nxn && has_large;
   return stats;
 }
 

@@ -19,6 +19,7 @@
 
 #include "apb_map.h"
 #include "axi_memory.h"
+#include "encoder.h"
 #include "picture.h"
 #include "search_stats.h"
 #include "stream_sink.h"
@@ -93,12 +94,14 @@ struct Options {
   uint64_t reset_at = 0;
   bool apb_errors = false;
   bool verbose = false;
+  bool model_only = false;
   bool expect_flat = false;
   bool expect_second64 = false;
   int expect_guards = -1;
   int expect_tu_split = -1;
   std::vector<std::pair<std::string, int>> expect_min;
   double period_budget = 0;
+  double worst_period_budget = 0;
   double ctu_budget = 0;
   int progress = 0;
 
@@ -212,6 +215,7 @@ class Harness {
   void write_tables(int bank, const tpz::Tables& tables);
   void prepare(PictureRun& run, int index);
   void push(PictureRun& run);
+  void expect(PictureRun& run);
   void collect();
   void check_packet(int stream, const std::vector<tpz::Beat>& packet);
   void check_syntax(PictureRun& run, int cx, int cy, const std::vector<tpz::Beat>& packet);
@@ -395,22 +399,35 @@ void Harness::check_apb_errors() {
   apb_write(apb::kBaseYLo, 0x20);
   push_refused(4, 4);
 
-  // Search settings out of range, each refused as a bad geometry ahead of the bad layout
+  // Search settings out of range, each refused as a bad geometry (3) ahead of the bad layout (4).
+  // Guard limits at the edge of the legal range leave the layout as the only fault.
   const tb::SearchSettings good = tb::SearchSettings::reset_values();
-  const uint32_t bad_search[][2] = {
-      {apb::kPicSearch, 0x00000123},     // DEPTH_MIN 3 above DEPTH_MAX 2
-      {apb::kPicSearch, 0x00000150},     // DEPTH_MAX 5
-      {apb::kPicRmdCap, 0x000aa0aa},     // RMD_CAP[2] 0
-      {apb::kPicRmdCap, 0x000baaaa},     // RMD_CAP[4] 11
-      {apb::kPicRdoCount, 0x000002ff},   // RDO_COUNT[0] 3
-      {apb::kPicRdoCount, 0x000003fe},   // RDO_COUNT[4] 3
-      {apb::kPicRdoCount, 0x000002f2}};  // RDO_COUNT[1] 0
+  const uint32_t bad_search[][5] = {
+      {apb::kPicSearch, 0x00000123, 0, 0, 3},                  // DEPTH_MIN 3 above DEPTH_MAX 2
+      {apb::kPicSearch, 0x00000150, 0, 0, 3},                  // DEPTH_MAX 5
+      {apb::kPicRmdCap, 0x000aa0aa, 0, 0, 3},                  // RMD_CAP[2] 0
+      {apb::kPicRmdCap, 0x000baaaa, 0, 0, 3},                  // RMD_CAP[4] 11
+      {apb::kPicRdoCount, 0x000002ff, 0, 0, 3},                // RDO_COUNT[0] 3
+      {apb::kPicRdoCount, 0x000003fe, 0, 0, 3},                // RDO_COUNT[4] 3
+      {apb::kPicRdoCount, 0x000002f2, 0, 0, 3},                // RDO_COUNT[1] 0
+      {apb::kPicGuard, 0x0a280a29, 0, 0, 3},                   // GUARD_SPLIT 2,601 above 2,600
+      {apb::kPicGuard, 0xffff0000, 0, 0, 4},                   // GUARD_SPLIT 0 below 65,535
+      {apb::kPicGuard, 0x08870000, 0, 0, 3},                   // GUARD_FALLBACK 2,183
+      {apb::kPicGuard, 0x08870887, apb::kPicSearch, 0x43, 3},  // 2,183 in {3,4}
+      {apb::kPicGuard, 0x08880888, apb::kPicSearch, 0x43, 4},  // 2,184 in {3,4}
+      {apb::kPicSearch, 0x00000144, 0, 0, 3},                  // reset limits of 2,600 in {4,4}
+      {apb::kPicGuard, 0x0c070c07, apb::kPicSearch, 0x44, 3},  // 3,079 in {4,4}
+      {apb::kPicGuard, 0x0c080c08, apb::kPicSearch, 0x44, 4},  // 3,080 in {4,4}
+      {apb::kPicGuard, 0x0c080c09, apb::kPicSearch, 0x44, 3},  // split 3,081 above 3,080 in {4,4}
+      {apb::kPicGuard, 0xffffffff, apb::kPicSearch, 0x44, 4}}; // both at 65,535 in {4,4}
   for (const auto& bad : bad_search) {
     apb_write(bad[0], bad[1]);
-    push_refused(3, 3);
+    if (bad[2]) apb_write(bad[2], bad[3]);
+    push_refused(bad[4], bad[4]);
     apb_write(apb::kPicSearch, good.search_word());
     apb_write(apb::kPicRmdCap, good.cap_word());
     apb_write(apb::kPicRdoCount, good.count_word());
+    apb_write(apb::kPicGuard, good.guard_word());
   }
 
   apb_write(apb::kIrqStatus, apb::kIrqPushRefused | apb::kIrqUnmapped);
@@ -581,21 +598,7 @@ void Harness::push(PictureRun& run) {
   memory_.allow(index, tb::picture_windows(run.picture, run.layout));
   run.tag = tag;
   ring_busy_[tag] = true;
-  try {
-    run.expected = tpz::encode_picture(config, tables_[config.bank],
-                                       [this](uint64_t addr) { return memory_.read(addr); }, tag);
-  } catch (const std::exception& failure) {
-    error("model cannot encode picture 0x%04x: %s", config.pic_id, failure.what());
-  }
-  if (int(run.expected.size()) != run.ctus)
-    error("model returned %zu CTUs for picture 0x%04x, expected %d", run.expected.size(),
-          config.pic_id, run.ctus);
-  run.modes = std::make_unique<tb::ModeMap>(config.width, config.height);
-  if (options_.expect_second64 || !options_.expect_min.empty()) {
-    std::vector<tpz::RoughCtu> rough = rough_search(run);
-    if (options_.expect_second64) find_root_candidates(run, rough);
-    if (!options_.expect_min.empty()) count_search_paths(run, rough);
-  }
+  expect(run);
 
   bool refused = false;
   run.push_cycle = cycle_;
@@ -613,6 +616,30 @@ void Harness::push(PictureRun& run) {
 
   // The same picture ID again is refused as in use, or as a full queue if this PUSH filled it
   if (options_.apb_errors) push_refused(1, 2);
+}
+
+// The model's packets of a picture, and the counts the expectations read from them
+void Harness::expect(PictureRun& run) {
+  const tpz::PicConfig& config = run.config;
+  try {
+    run.expected = tpz::encode_picture(config, tables_[config.bank],
+                                       [this](uint64_t addr) { return memory_.read(addr); }, run.tag);
+  } catch (const std::exception& failure) {
+    error("model cannot encode picture 0x%04x: %s", config.pic_id, failure.what());
+  }
+  if (int(run.expected.size()) != run.ctus)
+    error("model returned %zu CTUs for picture 0x%04x, expected %d", run.expected.size(),
+          config.pic_id, run.ctus);
+  for (const tpz::CtuPackets& ctu : run.expected)
+    if (ctu.nominal_count > config.guard_fallback)
+      error("model count %u of picture 0x%04x CTU (%d,%d) above GUARD_FALLBACK %u",
+            ctu.nominal_count, config.pic_id, ctu.cx, ctu.cy, config.guard_fallback);
+  run.modes = std::make_unique<tb::ModeMap>(config.width, config.height);
+  if (options_.expect_second64 || !options_.expect_min.empty()) {
+    std::vector<tpz::RoughCtu> rough = rough_search(run);
+    if (options_.expect_second64) find_root_candidates(run, rough);
+    if (!options_.expect_min.empty()) count_search_paths(run, rough);
+  }
 }
 
 void Harness::collect() {
@@ -721,6 +748,9 @@ void Harness::check_syntax(PictureRun& run, int cx, int cy, const std::vector<tp
   }
 
   const tb::SearchSettings& search = run.spec.search;
+  if (view.has_stats && view.nominal > search.guard_fallback)
+    error("syntax picture 0x%04x CTU (%d,%d): count %u above GUARD_FALLBACK %u", id, cx, cy,
+          view.nominal, search.guard_fallback);
   for (const tb::CuRecord& cu : view.cus) {
     std::string fault = tb::check_cu_depth(cu, cx, cy, run.spec.width, run.spec.height, search);
     if (!fault.empty())
@@ -892,7 +922,9 @@ void Harness::summarize() {
   uint64_t busy = 0, previous_done = 0, period_cycles = 0, period_max = 0;
   int ctus = 0, periods = 0, nominal_count = 0, tu_splits = 0;
   size_t worst_picture = 0, worst_ctu = 0;
-  double limit = options_.period_budget > 0 ? options_.period_budget : options_.ctu_budget;
+  double limit = options_.worst_period_budget > 0 ? options_.worst_period_budget
+                 : options_.period_budget > 0     ? options_.period_budget
+                                                  : options_.ctu_budget;
   int periods_over = 0;
   int guard_count[2] = {0, 0};
   uint32_t nominal_max = 0;
@@ -934,7 +966,7 @@ void Harness::summarize() {
 
   // The worst period is the longest interval between two syntax packets of one picture, so the
   // first CTU of each picture, which carries the pipeline fill, is never counted
-  if (options_.ctu_budget > 0 || options_.period_budget > 0) {
+  if (options_.ctu_budget > 0 || options_.period_budget > 0 || options_.worst_period_budget > 0) {
     const PictureRun& worst = runs_[worst_picture];
     int columns = int((worst.spec.width + 63) / 64);
     std::printf("target: worst steady-state period %llu cycles at picture %zu CTU (%d,%d), "
@@ -948,6 +980,15 @@ void Harness::summarize() {
     if (!ctus || per_ctu > options_.ctu_budget) {
       error("%.0f cycles per CTU, over the budget of %.0f", per_ctu, options_.ctu_budget);
       budget_misses_ += ctus > 0;
+    }
+  }
+  if (options_.worst_period_budget > 0) {
+    std::printf("target: worst period %llu cycles against %.0f\n", (unsigned long long)period_max,
+                options_.worst_period_budget);
+    if (!periods || double(period_max) > options_.worst_period_budget) {
+      error("worst period of %llu cycles, over the budget of %.0f", (unsigned long long)period_max,
+            options_.worst_period_budget);
+      budget_misses_ += periods > 0;
     }
   }
   if (options_.period_budget > 0) {
@@ -1071,6 +1112,21 @@ int Harness::run() {
     prepare(runs_[i], int(i));
   }
   print_drawn();
+
+  // The model's side of every expectation, without the design
+  if (options_.model_only) {
+    options_.ctu_budget = options_.period_budget = options_.worst_period_budget = 0;
+    for (PictureRun& run : runs_) {
+      run.tag = 0;
+      expect(run);
+      int columns = int((run.spec.width + 63) / 64);
+      for (int k = 0; k < int(run.expected.size()); ++k)
+        check_syntax(run, k % columns, k / columns, run.expected[size_t(k)].syn);
+    }
+    summarize();
+    std::printf("%s: model only, %d errors\n", errors_ ? "FAIL" : "PASS", errors_);
+    return errors_ ? 1 : 0;
+  }
 
   // A reset in mid-traffic abandons everything, then the whole sequence runs again
   if (options_.reset_at) {
@@ -1306,22 +1362,25 @@ void draw_pictures(Options& options) {
       search.rdo_count[d] = draw(1, d == 0 || d == 4 ? 2 : 3);
     }
 
-    // Guard levels never reached, at reset, the split level alone, or both low enough to trip in
-    // mid-CTU. A CTU's nominal count runs to about 6,000, and the fallback level may lie below the
-    // split level.
+    // Guard limits never reached, at reset, the split limit alone, or both low enough to trip in
+    // mid-CTU. Without limits a CTU's count runs to about 6,000.
     int regime = draw(0, 3);
-    uint32_t low_split = uint32_t(draw(100, 3000)), low_fallback = uint32_t(draw(100, 3000));
+    uint32_t low_split = uint32_t(draw(0, 3000)), low_fallback = uint32_t(draw(2184, 3300));
     if (regime == 0) {
       search.guard_split = search.guard_fallback = 65535;
     } else if (regime == 2) {
       search.guard_split = low_split;
       search.guard_fallback = 65535;
     } else if (regime == 3) {
-      search.guard_split = low_split;
+      search.guard_split = std::min(low_split, low_fallback);
       search.guard_fallback = low_fallback;
     }
 
     for (const auto& [key, value] : source.pinned) apply_option(spec, key, value);
+
+    // PUSH refuses a fallback limit below the reserve of the final range, so the draw is raised
+    search.guard_fallback = std::max(search.guard_fallback, tpz::guard_fallback_floor(search.depth_min));
+    search.guard_split = std::min(search.guard_split, search.guard_fallback);
     spec.file = source.stem + (spec.planar8 ? "_planar8.yuv" : "_p010.yuv");
     options.pictures.push_back(spec);
   }
@@ -1348,6 +1407,7 @@ Options parse_options(int argc, char** argv) {
     else if (arg == "--reset-at") options.reset_at = std::stoull(value());
     else if (arg == "--apb-errors") options.apb_errors = true;
     else if (arg == "--verbose") options.verbose = true;
+    else if (arg == "--model-only") options.model_only = true;
     else if (arg == "--expect-flat") options.expect_flat = true;
     else if (arg == "--expect-second64") options.expect_second64 = true;
     else if (arg == "--expect-tu-split") options.expect_tu_split = std::stoi(value());
@@ -1360,6 +1420,7 @@ Options parse_options(int argc, char** argv) {
       }
     }
     else if (arg == "--period-budget") options.period_budget = std::stod(value());
+    else if (arg == "--worst-period-budget") options.worst_period_budget = std::stod(value());
     else if (arg == "--ctu-budget") options.ctu_budget = std::stod(value());
     else if (arg == "--progress") options.progress = std::stoi(value());
     else if (arg == "--random") {

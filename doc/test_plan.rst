@@ -31,6 +31,8 @@ so a fault shared by the model and the RTL still has a chance to show:
   ``DEPTH_MAX`` only below a parent that crosses the picture edge, and NxN
   appears only with ``DEPTH_MAX`` at 4
 * no transform split flag is coded as 1 in a picture with ``TU_SPLIT`` clear
+* the count of the statistics beat is never above the picture's
+  ``GUARD_FALLBACK``, in the block's packets and in the model's
 * the search registers read their reset values after reset
 
 The harness also rebuilds the luma mode of every PU from the CU records with
@@ -40,7 +42,12 @@ Every picture is pushed with all four search registers written. A picture
 option sets a field, and every other field keeps its reset value, for example
 ``depth=3-4``, ``tu_split=0``, ``strong_smooth=1``, ``rmd_cap=10,8,6,4,2``,
 ``rdo_count=1``, ``guard_split=300`` or ``guard_fallback=65535``. A list of one
-value sets every depth.
+value sets every depth. PUSH refuses a ``GUARD_FALLBACK`` below 2,184 (3,080
+when ``DEPTH_MIN`` is 4), so a picture in {4,4} names its own limits.
+
+``--model-only`` runs the model on every picture without the design and
+prints the same summary and model counts, which is how we check a new test's
+expectations and choose its pictures.
 
 Measurements
 ------------
@@ -62,7 +69,8 @@ nominal             maximum and mean of the nominal count over all CTUs
 guards              CTUs that reached each guard level
 ==================  ==========================================================
 
-``--period-budget`` fails a test whose period is above the budget, and
+``--period-budget`` fails a test whose period is above the budget,
+``--worst-period-budget`` one where any steady-state period is, and
 ``--ctu-budget`` one whose cycles/CTU is. The summary also gives the worst
 steady-state period, the longest interval between two packet ends within a
 picture, and the CTU where it occurred. Target 1 of the requirements is
@@ -88,9 +96,12 @@ Test                                    What it shows
 ``back_to_back``, ``ring_reuse``,       back-to-back pictures changing size,
 ``one_ctu_pictures``                    format, bit depth, QP, offsets and bank
 ``apb_errors``                          every PUSH refusal reason, including
-                                        each out-of-range search setting,
-                                        unmapped accesses and W1C writes
-                                        meeting a release
+                                        each out-of-range search setting and
+                                        both guard limit rules in the reset
+                                        range, {3,4} and {4,4}, with limits
+                                        just inside them accepted, unmapped
+                                        accesses and W1C writes meeting a
+                                        release
 ``latency20_seed1``,                    the same pictures under two latencies
 ``latency200_seed2``                    and stall seeds give identical streams
 ``reset_mid_traffic``                   reset in mid-traffic, then the pictures
@@ -114,8 +125,13 @@ Test                                    What it shows
 ``tu_split_on``, ``tu_split_off``       ``TU_SPLIT`` set codes at least one
                                         transform split, and clear codes none
 ``guard_not_reached``,                  the guard flags seen over the test are
-``guard_split_only``, ``guard_both``    exactly none, the split level alone,
-                                        and both
+``guard_split_only``, ``guard_both``    exactly none, the split flag alone
+                                        (split limit 300), and both (limits
+                                        1,500 and 2,184)
+``guard_floor_limits``                  the lowest ``GUARD_FALLBACK`` in {3,4}
+                                        and {4,4} and ``GUARD_SPLIT`` at 0 in
+                                        {1,3}, each PUSH accepted and both
+                                        flags set
 ``search_settings_back_to_back``        pictures that change the depth range,
                                         caps, RDO counts, strong smoothing,
                                         transform split and guard levels
@@ -123,6 +139,22 @@ Test                                    What it shows
                                         latency and 10% stalls, reset settings
                                         and the three ranges, cycles/CTU and
                                         period held to 3,000
+``cycles_guard_noise_depth*``,          target 1 per CTU under the default
+``cycles_guard_mandel_depth*``          guard limits in {3,4}, {2,3}, {1,2}
+                                        and {0,1}, on 10-bit noise at QP 22
+                                        and the 256x192 fractal at QP 27
+                                        (its lower 256x128), every
+                                        steady-state period held to 3,000
+``other_rank_every_size``               a candidate other than the first wins
+                                        at 8x8, 16x16, 32x32 and 64x64
+``chroma34_depth24``                    chroma mode 34 wins where the luma
+                                        winner is planar, 26, 10 or DC
+``unsplit_wins_depth01``, ``12``        the unsplit CU beats its split in
+                                        {0,1} and {1,2}
+``loop_handover_depth24_mandel``,       NxN CUs in ranges with 16x16 CUs, so
+``loop_handover_whole_range_saddle``    the 4x4 loop hands over to the 16x16
+                                        decision, in CTUs that mix NxN with
+                                        larger CUs
 ``random_mixed_*``,                     random settings, sizes and formats
 ``random_spec33_*``,                    (see below), the next three pinned to
 ``random_spec44_*``, ``random_flat_*``  depth 3 or 4 with the transform split,
@@ -163,9 +195,11 @@ Test                                    What it shows
 
 ``--random SEED`` draws, for each of a few pictures, a window of one
 ``--source`` picture in steps of 8, its format, bit depth, QP, chroma offsets,
-table bank and every search setting. The guard levels are drawn as never
-reached, at their reset values, the split level alone, or both between 100 and
-3,000 cycles, so both levels also trip in mid-CTU. A source can pin settings
+table bank and every search setting. The guard limits are drawn as never
+reached, at their reset values, the split limit alone between 0 and 3,000, or
+the fallback limit between 2,184 and 3,300 with the split limit at most that,
+so both also trip in mid-CTU. A fallback limit below the floor of the final
+depth range, which PUSH would refuse, is raised to it after the pins. A source can pin settings
 (``--source noise_352x288:depth=3-3:tu_split=1``). The run prints every drawn
 picture as the ``--pic`` argument that repeats it, and ``crop=WxH+X+Y`` takes
 that window of a picture.
@@ -206,7 +240,24 @@ Counter                8x8 CUs or PUs counted
 ``split8_other_rank``  those where a candidate other than the first won
 =====================  ========================================================
 
-The counts of each test are in ``dv/tests/cases/speculation_stripes.txt``.
+The newer counters cover CUs of every size.
+
+=====================  ========================================================
+Counter                CUs counted
+=====================  ========================================================
+``other_rank8`` to     2Nx2N CUs of 8x8 to 64x64 whose mode is not the first
+``other_rank64``       entry of their candidate store entry
+``chroma34``           CUs with chroma index 0 to 3 whose candidate equals
+                       the luma mode, so chroma mode 34 is coded
+``unsplit_won``        2Nx2N CUs whose split was explored and lost (depth at
+                       least ``DEPTH_MIN``, below ``DEPTH_MAX`` and below 3)
+``nxn_under_parent``   NxN CUs in a range with 16x16 CUs (``DEPTH_MIN`` at
+                       most 2)
+``mixed_ctus``         CTUs with an NxN CU and a CU of 16x16 or larger
+=====================  ========================================================
+
+The counts of each test are in ``dv/tests/cases/speculation_stripes.txt`` and
+``dv/tests/cases/search_paths.txt``.
 
 Seeds 104, 203 and 303 join ``random_mixed_*``, ``random_spec33_*`` and
 ``random_spec44_*``, and ``random_init_seed17`` (the stripes in {4,4} and
@@ -222,10 +273,14 @@ part of ``make test`` or CI because each simulates millions of cycles. They
 are a 1920x1080 P010 mandelbrot picture at QP 27 (``edge_1080p_*``), the
 whole 1280x720 gradients picture (``gradients_720p_*``, whose last CTU rows
 stay in the list as ``gradients_720p_stripe_*``), the
-target 1 run (``target_2160p_*``), a 3840x2160 P010 picture of 10-bit noise at
-QP 22 with the reset settings, whose cycles/CTU and period must both be at
-most 3,000, a 3840x256 stripe of the same picture (``target_stripe_*``), and
-eight longer random runs of 60 CTUs per picture. The harness simulates about 7,500 cycles a second with the
+target 1 run (``target_2160p_noise_p010_*``), a 3840x2160 P010 picture of
+10-bit noise at QP 22 with the reset settings, whose cycles/CTU and period
+must both be at most 3,000, a 3840x256 stripe of the same picture
+(``target_stripe_*``), and eight longer random runs of 60 CTUs per picture.
+``target_2160p_noise_depth34_*`` and ``target_2160p_mandel_depth34_*`` code
+the same noise and a 3840x2160 fractal at QP 27 in {3,4} under the default
+guard limits, at most 6,120,000 cycles from PUSH to the last beat (3,000 per
+CTU), at an explicit 200-cycle latency and 10% stalls. The harness simulates about 7,500 cycles a second with the
 checkers, so the 2160p picture will take about 14 minutes once it meets the
 target.
 
@@ -236,8 +291,12 @@ Unit tests
 Test                        What it shows
 ==========================  ==================================================
 ``test-model``              the model's transforms, prediction, MPM and
-                            quantization on hand-worked cases, and its decode
-                            path against its own encoder
+                            quantization on hand-worked cases, the nominal
+                            count and guard flags of hand-worked CTUs (the
+                            specification's {3,4} example, a 64x64 CU in
+                            {0,1}, a CTU at the picture edge, the range
+                            {1,3} and NxN alone), the refused guard limits,
+                            and its decode path against its own encoder
 ``test-fetch``              AXI burst shapes, 4 KB splits, pair and merged
                             bursts, at most eight outstanding, padded slot
                             contents and downsampled copies, descriptors and
@@ -352,12 +411,24 @@ Test                                    What it checks
 Results
 -------
 
-The table below is a run of the top-level list on the current build, four
-tests at a time on a shared machine, so its wall times are only a guide. Every
-test that compares streams is bit-exact with all three invariants and the
-harness's own checks, and the two ``latency*`` tests give identical streams.
-The seven ``cycles_*`` tests fail only their 3,000-cycle budgets and are
-listed as known failures. A dash means the test has no two CTUs of one
+The guard of the algorithm specification (Nominal count and cycle guard) now
+admits work against a reserve, and the reset value of ``PIC_GUARD`` is
+``0x0A280A28``. The model and the harness follow it, and the RTL does not
+yet. Against the RTL of this build every top-level test fails, because
+``PIC_GUARD`` reads its old reset value and the count of every statistics beat
+is the old count. In a run of the list on a harness build that skipped those
+two comparisons (not a make target), the 25 tests with both limits at 65,535
+or with the split limit alone (``guard_split_only``) passed, so the RTL
+matches the model there in everything but the count. Every test whose CTUs
+meet a guard limit differed in the flags of the statistics beat or in
+decisions, and ``apb_errors`` in the reasons of the new refusals.
+
+The table below is a run of the top-level list on an earlier build, before the
+reserve, four tests at a time on a shared machine, so its wall times are only a
+guide. Every test that compares streams is bit-exact with all three invariants
+and the harness's own checks, and the two ``latency*`` tests give identical
+streams. The seven ``cycles_*`` tests fail only their 3,000-cycle budgets and
+are listed as known failures. A dash means the test has no two CTUs of one
 picture in a row.
 
 ===========================================  ======  =====  ======  ======  =============

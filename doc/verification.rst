@@ -172,7 +172,10 @@ The refusals, the unmapped access and the accesses that meet a release come
 from the ``apb_errors`` test. Its ``--apb-errors`` option makes the harness
 read an unmapped address and PUSH a bad geometry and a bad layout before the
 first picture, and PUSH every picture a second time straight after it is
-accepted, which is refused as a full queue or as an ID in use. While two or
+accepted, which is refused as a full queue or as an ID in use. The bad
+geometries include both guard limit rules, a ``GUARD_SPLIT`` above
+``GUARD_FALLBACK`` and a ``GUARD_FALLBACK`` below 2,184 (3,080 in {4,4}), and
+limits just inside them must leave the bad layout as the only reason. While two or
 more pictures are unfinished, the harness also keeps APB busy with W1C clears
 of ``PIC_DONE`` and with PUSHes of the last picture's shadow set, made only
 while that picture is unfinished, so each must be refused. The harness checks

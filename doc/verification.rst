@@ -51,6 +51,12 @@ part in the queue. We prove that:
 * ``STATUS`` reads return the model's QUEUED, LIVE and IDLE values
 * a PUSH is refused exactly when the model's rules refuse it, and
   ``PUSH_ERROR`` reads return the model's reason
+* the shadow search settings, the guard limits among them, equal the model's
+  from their reset values on
+
+The proof of this wrapper fails against the current RTL, whose ``PIC_GUARD``
+resets to the old value and which does not refuse the two guard limit rules
+yet (``make formal``, a base-case failure at step 1).
 
 The refusal rules are those of the interface specification, with two choices
 the specification leaves open. When several reasons apply, the lowest number

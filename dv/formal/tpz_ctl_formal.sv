@@ -88,6 +88,8 @@ module tpz_ctl_formal
   logic [2:0] depth_max;
   logic [4:0][3:0] rmd_cap;
   logic [4:0][1:0] rdo_count;
+  logic [15:0] guard_split;
+  logic [15:0] guard_fallback;
 
   // Reference queue and ring
   logic [RingDepth-1:0] queued;
@@ -154,6 +156,7 @@ module tpz_ctl_formal
       12'h06C: old_word = {25'd0, depth_max, 1'b0, depth_min};
       12'h070: old_word = {12'd0, rmd_cap};
       12'h074: old_word = {22'd0, rdo_count};
+      12'h078: old_word = {guard_fallback, guard_split};
       default: old_word = '0;
     endcase
   end
@@ -179,6 +182,8 @@ module tpz_ctl_formal
       depth_max <= 3'd4;
       rmd_cap <= 20'hAAAAA;
       rdo_count <= 10'h2FE;
+      guard_split <= 16'd2600;
+      guard_fallback <= 16'd2600;
     end else if (access && pwrite) begin
       case (word)
         12'h040: pic_id <= new_word[PicIdW-1:0];
@@ -205,6 +210,10 @@ module tpz_ctl_formal
         end
         12'h070: rmd_cap <= new_word[19:0];
         12'h074: rdo_count <= new_word[9:0];
+        12'h078: begin
+          guard_split <= new_word[15:0];
+          guard_fallback <= new_word[31:16];
+        end
         default: ;
       endcase
     end
@@ -231,9 +240,11 @@ module tpz_ctl_formal
       || int'(cb_offset) < -MaxOffset || int'(cb_offset) > MaxOffset
       || int'(cr_offset) < -MaxOffset || int'(cr_offset) > MaxOffset || search_bad;
 
-  // Search settings, also refused as reason 3
+  // Search settings, also refused as reason 3. The fallback limit must hold the largest reserve
+  // of a CTU plus the loop exit.
   always_comb begin
-    search_bad = depth_min > depth_max || depth_max > 3'd4;
+    search_bad = depth_min > depth_max || depth_max > 3'd4 || guard_split > guard_fallback
+        || guard_fallback < (depth_min == 3'd4 ? 16'd3080 : 16'd2184);
     for (int unsigned d = 0; d < 5; d++) begin
       if (rmd_cap[d] == 4'd0 || rmd_cap[d] > 4'd10 || rdo_count[d] == 2'd0) search_bad = 1'b1;
       if ((d == 0 || d == 4) && rdo_count[d] > 2'd2) search_bad = 1'b1;
@@ -326,6 +337,7 @@ module tpz_ctl_formal
       assert (dut.shadow.stride_y == stride_y && dut.shadow.stride_c == stride_c);
       assert (dut.shadow.depth_min == depth_min && dut.shadow.depth_max == depth_max);
       assert (dut.shadow.rmd_cap == rmd_cap && dut.shadow.rdo_count == rdo_count);
+      assert (dut.shadow.guard_split == guard_split && dut.shadow.guard_fallback == guard_fallback);
 
       // Commit only of the oldest queued picture, and only while fewer than six are in flight
       assert (pic.valid == (count != '0 && $countones(in_flight) < RingDepth - QueueDepth));

@@ -2,15 +2,19 @@
 export PLATFORM    = asap7
 export DESIGN_NICKNAME = tpz
 
+# A block run (make synth) synthesizes one block of the elaborated design.
 # A unit run (make synth-unit) names the unit, its generated flat-port top and
-# the modules replaced by flop stubs in that file
+# the modules replaced by flop stubs in that file.
+TPZ_BLOCK     ?=
 TPZ_UNIT      ?=
 TPZ_UNIT_FILE ?=
 TPZ_STUBS     ?=
-ifeq ($(TPZ_UNIT),)
-export DESIGN_NAME = tpz_top
-else
+ifneq ($(TPZ_BLOCK),)
+export DESIGN_NAME = $(TPZ_BLOCK)
+else ifneq ($(TPZ_UNIT),)
 export DESIGN_NAME = $(TPZ_UNIT)_flat
+else
+export DESIGN_NAME = tpz_top
 endif
 
 # The RTL root can name a checkout other than this one
@@ -29,9 +33,19 @@ export SYNTH_ARGS             = -noabc -noshare
 export ABC_CLOCK_PERIOD_IN_PS = 2600
 
 # Mapped flat, the whole design is one ABC network of about 1.3 million gates,
-# and ABC was killed at 15.8 GB. Keeping the hierarchy lets ABC map one module
-# at a time.
+# and ABC was killed at 15.8 GB. Kept whole, the hierarchy still goes through
+# the fine mapping at once and stopped at 14 GB. make synth therefore maps
+# each block flat in a process of its own, and a unit run keeps its hierarchy.
+#
+# ABC's speed script spent 268 s of a 311 s run on a block of 33,000 cells,
+# and the area script maps the same block in 77 s (with 50% more cells), so
+# the blocks take the area script to fit the whole design into a session.
+ifneq ($(TPZ_BLOCK),)
+export SYNTH_HIERARCHICAL     = 0
+export ABC_AREA               = 1
+else
 export SYNTH_HIERARCHICAL     = 1
+endif
 
 # The platform's adder map places HAxp5 cells, which its own don't-use list
 # excludes, so adders are left to ABC

@@ -1,0 +1,96 @@
+# Pre-placement setup timing of the stitched block netlists, in OpenSTA
+foreach library $::env(TPZ_LIBS) {
+  read_liberty $library
+}
+foreach netlist $::env(TPZ_NETLISTS) {
+  read_verilog $netlist
+}
+link_design tpz_top
+read_sdc $::env(TPZ_SDC)
+
+set report_dir $::env(TPZ_REPORT_DIR)
+set path_count 10
+
+# Paths from rst_n are cut here and only here. The reset net is not buffered
+# before placement, so its slew would hide every other path.
+set_false_path -from [get_ports rst_n]
+
+# Block of a pin, the deepest block path that holds its instance
+set blocks [lsort -decreasing [split $::env(TPZ_BLOCK_PATHS)]]
+proc block_of {name} {
+  foreach block $::blocks {
+    if {[string first "$block/" $name] == 0} {
+      return $block
+    }
+  }
+  return tpz_top
+}
+
+# Endpoints are data pins and outputs
+set endpoints [concat [all_registers -data_pins] [all_outputs]]
+set block_endpoints [dict create]
+foreach pin $endpoints {
+  dict lappend block_endpoints [block_of [get_full_name $pin]] $pin
+}
+
+# Worst paths of the whole design
+set path_ends [find_timing_paths -path_delay max -to $endpoints \
+                 -group_path_count $path_count -endpoint_path_count 1 -sort_by_slack]
+if {![llength $path_ends]} {
+  error "no timed path"
+}
+
+# A later search frees these path ends, so the worst slack is taken now
+set worst_slack [get_property [lindex $path_ends 0] slack]
+set report [open $report_dir/paths.rpt w]
+puts $report [format "%-9s %-55s %s" slack startpoint endpoint]
+foreach path_end $path_ends {
+  puts $report [format "%-9.1f %-55s %s" [get_property $path_end slack] \
+                  [get_full_name [get_property $path_end startpoint]] \
+                  [get_full_name [get_property $path_end endpoint]]]
+}
+close $report
+
+# Worst path into each register bus. The ten worst paths often all end on one
+# bus, so this shows the next problems as well.
+proc bus_of {name} {
+  regsub {\[[0-9]+\].*$} $name {} name
+  regsub {\$_.*$} $name {} name
+  return $name
+}
+set bus_ends [find_timing_paths -path_delay max -to $endpoints \
+                -group_path_count 3000 -endpoint_path_count 1 -sort_by_slack]
+set buses [dict create]
+set report [open $report_dir/buses.rpt w]
+puts $report [format "%-9s %-55s %s" slack "startpoint bus" "endpoint bus"]
+foreach path_end $bus_ends {
+  set bus [bus_of [get_full_name [get_property $path_end endpoint]]]
+  if {[dict exists $buses $bus]} {
+    continue
+  }
+  dict set buses $bus 1
+  puts $report [format "%-9.1f %-55s %s" [get_property $path_end slack] \
+                  [bus_of [get_full_name [get_property $path_end startpoint]]] $bus]
+  if {[dict size $buses] >= 25} {
+    break
+  }
+}
+close $report
+
+report_checks -path_delay max -to $endpoints -group_path_count $path_count \
+  -endpoint_path_count 1 -fields {fanout cap slew} -digits 1 > $report_dir/timing.rpt
+report_tns > $report_dir/tns.rpt
+
+# Worst slack of the whole design and by block of the endpoint, written last
+# so a run that stops early leaves no slack file
+set lines [list [format "%-40s %.1f" . $worst_slack]]
+dict for {block pins} $block_endpoints {
+  set block_path [find_timing_paths -path_delay max -to $pins -group_path_count 1]
+  if {[llength $block_path]} {
+    lappend lines [format "%-40s %.1f" [string map {/ .} $block] \
+                     [get_property [lindex $block_path 0] slack]]
+  }
+}
+set report [open $report_dir/slack.txt w]
+puts $report [join $lines "\n"]
+close $report

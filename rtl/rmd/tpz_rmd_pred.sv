@@ -2,11 +2,13 @@
 //
 // A beat holds 32 consecutive samples of the block in raster order, so a 32x32
 // block takes one row per beat, and a 4x4 beat holds the block twice with two
-// modes. The first stage picks the plain or smoothed references and builds the
-// projected reference line, mirrored for horizontal modes so that both
-// directions index it the same way. Each lane then fetches its line samples or
-// its planar and DC terms, and the last stage subtracts the prediction from
-// the original beat.
+// modes. The first stage picks the plain or smoothed references and projects
+// them once per mode into a straight line, mirrored for horizontal modes so
+// that both directions index it the same way. Every slot of eight lanes then
+// reads at most eight neighbouring line samples, so it cuts a window of nine
+// from the line with one shifter and each lane picks its pair from the window
+// by a small offset. The last stage blends the pair and subtracts the
+// prediction from the original beat.
 module tpz_rmd_pred
   import tpz_pkg::*;
   import tpz_rmd_pkg::*;
@@ -128,9 +130,14 @@ module tpz_rmd_pred
     for (int o = 0; o < CrefCount; o++) mirrored[o] = refs[CrefCount-1-o];
   end
 
-  // The second mode of a 4x4 pair has its own short line, k = -4 .. 8
+  // The second mode of a 4x4 pair has its own short line, k = -4 .. 8, which
+  // takes the place of line entries 28 to 40 in the lanes of that mode
   localparam int unsigned PairLineCount = 13;
   localparam int unsigned PairLineZero = 4;
+  localparam int unsigned PairLineBase = LineZero - PairLineZero;
+
+  // Four lanes share a row in every block size
+  localparam int unsigned RowGroups = Lanes / 4;
 
   function automatic kind_e kind_of(input mode_t value);
     if (value == ModePlanar) return KindPlanar;
@@ -146,7 +153,7 @@ module tpz_rmd_pred
   logic [Lanes-1:0] s1_second;
   logic [Lanes-1:0][PosW-1:0] s1_pos;
   logic [Lanes-1:0][4:0] s1_frac;
-  sample_t [Lanes-1:0] s1_left;
+  sample_t [RowGroups-1:0] s1_left;
   sample_t [Lanes-1:0] s1_top;
   logic [Lanes-1:0][4:0] s1_x;
   logic [Lanes-1:0][4:0] s1_y;
@@ -221,10 +228,26 @@ module tpz_rmd_pred
         index = PosW'(product >>> 5);
         s1_pos[c] <= PosW'(index + PosW'(i) + PosW'(1) + PosW'(LineZero));
         s1_frac[c] <= product[4:0];
-        s1_left[c] <= refs[CrefCorner-1-int'(y)];
-        s1_top[c] <= refs[CrefCorner+1+int'(x)];
         s1_x[c] <= x;
         s1_y[c] <= y;
+
+        // The top sample of a lane depends on the block size alone
+        case (in_tag.log2_size)
+          3'd2: s1_top[c] <= refs[CrefCorner+1+(c%4)];
+          3'd3: s1_top[c] <= refs[CrefCorner+1+(c%8)];
+          3'd4: s1_top[c] <= refs[CrefCorner+1+(c%16)];
+          default: s1_top[c] <= refs[CrefCorner+1+c];
+        endcase
+      end
+
+      // Left sample of each row in the beat
+      for (int g = 0; g < RowGroups; g++) begin
+        logic [9:0] sample_index;
+        logic [4:0] y;
+        sample_index = {in_tag.beat, 5'(4 * g)};
+        y = 5'(sample_index >> in_tag.log2_size);
+        if (in_tag.pair && g >= RowGroups / 2) y = y & 5'd3;
+        s1_left[g] <= refs[CrefCorner-1-int'(y)];
       end
       s1_corner <= refs[CrefCorner];
       s1_left0 <= refs[CrefCorner-1];
@@ -235,7 +258,33 @@ module tpz_rmd_pred
     end
   end
 
-  // Stage 2: line samples per lane, planar and edge values
+  // Stage 2: line samples per lane, planar and edge values. The positions of
+  // the eight lanes of a slot span at most eight line samples, and the lowest
+  // is that of its first or last lane or, for two 4x4 rows, of the fourth or
+  // fifth. Entries past the line read zero, where the fraction is always zero.
+  localparam int unsigned SlotLanes = 8;
+  localparam int unsigned Slots = Lanes / SlotLanes;
+  localparam int unsigned WindowCount = SlotLanes + 1;
+  localparam int unsigned ShiftLevels = $clog2(LineCount);
+  localparam int unsigned PaddedCount = (1 << ShiftLevels) + WindowCount;
+
+  typedef logic [LineCount-1:0][SampleW-1:0] line_t;
+  typedef logic [WindowCount-1:0][SampleW-1:0] window_t;
+
+  function automatic window_t cut_window(input line_t line, input logic [ShiftLevels-1:0] start);
+    logic [PaddedCount-1:0][SampleW-1:0] padded;
+    padded = '0;
+    padded[LineCount-1:0] = line;
+    for (int level = ShiftLevels - 1; level >= 0; level--) begin
+      if (start[level]) padded = padded >> (SampleW << level);
+    end
+    return padded[WindowCount-1:0];
+  endfunction
+
+  function automatic logic [PosW-1:0] lower(input logic [PosW-1:0] a, input logic [PosW-1:0] b);
+    return (a < b) ? a : b;
+  endfunction
+
   logic s2_valid;
   cand_tag_t s2_tag;
   sample_t [Lanes-1:0] s2_near;
@@ -253,9 +302,40 @@ module tpz_rmd_pred
     return clip_sample(20'(sum), ten_bit);
   endfunction
 
+  // Line of the pair lanes
+  line_t pair_line;
+
+  always_comb begin
+    pair_line = s1_line;
+    if (s1_tag.pair) begin
+      for (int k = 0; k < PairLineCount; k++) pair_line[PairLineBase+k] = s1_pair_line[k];
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) s2_valid <= 1'b0;
     else s2_valid <= s1_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (s1_valid) begin
+      for (int s = 0; s < Slots; s++) begin
+        logic [PosW-1:0] low_first;
+        logic [PosW-1:0] low_last;
+        logic [PosW-1:0] start;
+        window_t window;
+        low_first = lower(s1_pos[SlotLanes*s], s1_pos[SlotLanes*s+3]);
+        low_last = lower(s1_pos[SlotLanes*s+4], s1_pos[SlotLanes*s+7]);
+        start = lower(low_first, low_last);
+        window = cut_window((s >= Slots / 2) ? pair_line : s1_line, ShiftLevels'(start));
+        for (int l = 0; l < SlotLanes; l++) begin
+          logic [2:0] offset;
+          offset = 3'(s1_pos[SlotLanes*s+l] - start);
+          s2_near[SlotLanes*s+l] <= window[offset];
+          s2_far[SlotLanes*s+l]  <= window[4'(offset)+4'd1];
+        end
+      end
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -268,38 +348,32 @@ module tpz_rmd_pred
       three_dc = EdgeW'(s1_dc) + EdgeW'({s1_dc, 1'b0});
       s2_tag <= s1_tag;
       for (int c = 0; c < Lanes; c++) begin
-        logic [PlanarW-1:0] planar;
-        logic [5:0] x_weight;
-        logic [5:0] y_weight;
-        logic [PosW-1:0] pair_pos;
-        logic [PosW-1:0] pair_next;
-        logic [PosW-1:0] line_next;
+        logic signed [PlanarW+1:0] planar;
+        logic signed [SampleW+1:0] right_step;
+        logic signed [SampleW+1:0] below_step;
+        logic signed [6:0] x_weight;
+        logic signed [6:0] y_weight;
+        logic signed [SampleW+8:0] right_part;
+        logic signed [SampleW+8:0] below_part;
+        sample_t left;
         mode_t lane_mode;
-        pair_pos = s1_pos[c] - PosW'(LineZero - PairLineZero);
-        if (pair_pos >= PosW'(PairLineCount)) pair_pos = '0;
-        pair_next = (pair_pos == PosW'(PairLineCount - 1)) ? '0 : pair_pos + PosW'(1);
-        line_next = (s1_pos[c] >= PosW'(LineCount - 1)) ? PosW'(LineCount - 1)
-                                                         : s1_pos[c] + PosW'(1);
+        left = s1_left[c/4];
         lane_mode = s1_second[c] ? s1_tag.pair_mode : s1_tag.mode;
-        if (s1_second[c]) begin
-          s2_near[c] <= s1_pair_line[pair_pos];
-          s2_far[c]  <= s1_pair_line[pair_next];
-        end else begin
-          s2_near[c] <= s1_line[s1_pos[c]];
-          s2_far[c]  <= s1_line[line_next];
-        end
         s2_frac[c] <= s1_frac[c];
 
-        x_weight = size - 6'd1 - 6'(s1_x[c]);
-        y_weight = size - 6'd1 - 6'(s1_y[c]);
-        planar = PlanarW'(x_weight) * PlanarW'(s1_left[c])
-            + PlanarW'(6'(s1_x[c]) + 6'd1) * PlanarW'(s1_top_n)
-            + PlanarW'(y_weight) * PlanarW'(s1_top[c])
-            + PlanarW'(6'(s1_y[c]) + 6'd1) * PlanarW'(s1_left_n) + PlanarW'(size);
+        // N * (left + top) + (x + 1) * (top right - left) + (y + 1) * (bottom left - top)
+        right_step = signed'({2'b00, s1_top_n}) - signed'({2'b00, left});
+        below_step = signed'({2'b00, s1_left_n}) - signed'({2'b00, s1_top[c]});
+        x_weight = signed'({2'b00, s1_x[c]}) + 7'sd1;
+        y_weight = signed'({2'b00, s1_y[c]}) + 7'sd1;
+        right_part = x_weight * right_step;
+        below_part = y_weight * below_step;
+        planar = ((PlanarW + 2)'(left) + (PlanarW + 2)'(s1_top[c])) <<< s1_tag.log2_size;
+        planar = planar + (PlanarW + 2)'(right_part) + (PlanarW + 2)'(below_part) + (PlanarW + 2)'(size);
 
         s2_use_fixed[c] <= 1'b1;
         case (s1_kind[s1_second[c]])
-          KindPlanar: s2_fixed[c] <= sample_t'(planar >> (s1_tag.log2_size + 3'd1));
+          KindPlanar: s2_fixed[c] <= sample_t'(planar >>> (s1_tag.log2_size + 3'd1));
           KindDc: begin
             if (below_32 && s1_x[c] == '0 && s1_y[c] == '0) begin
               s2_fixed[c] <= sample_t'((EdgeW'(s1_left0) + EdgeW'({s1_dc, 1'b0}) + EdgeW'(s1_top0)
@@ -307,12 +381,12 @@ module tpz_rmd_pred
             end else if (below_32 && s1_y[c] == '0) begin
               s2_fixed[c] <= sample_t'((EdgeW'(s1_top[c]) + three_dc + EdgeW'(2)) >> 2);
             end else if (below_32 && s1_x[c] == '0) begin
-              s2_fixed[c] <= sample_t'((EdgeW'(s1_left[c]) + three_dc + EdgeW'(2)) >> 2);
+              s2_fixed[c] <= sample_t'((EdgeW'(left) + three_dc + EdgeW'(2)) >> 2);
             end else s2_fixed[c] <= s1_dc;
           end
           default: begin
             if (below_32 && lane_mode == ModeVer && s1_x[c] == '0) begin
-              s2_fixed[c] <= edge_clip(s1_top0, s1_left[c], s1_corner, bit_depth_10);
+              s2_fixed[c] <= edge_clip(s1_top0, left, s1_corner, bit_depth_10);
             end else if (below_32 && lane_mode == ModeHor && s1_y[c] == '0) begin
               s2_fixed[c] <= edge_clip(s1_left0, s1_top[c], s1_corner, bit_depth_10);
             end else begin
@@ -329,7 +403,7 @@ module tpz_rmd_pred
   assign orig_rd_en   = s1_valid;
   assign orig_rd_addr = {s1_tag.third, s1_tag.beat | BeatW'(s1_tag.sub[1])};
 
-  // Stage 3: interpolation and residual
+  // Stage 3: interpolation as 32 * near + frac * (far - near), and residual
   always_ff @(posedge clk) begin
     if (!rst_n) res_valid <= 1'b0;
     else res_valid <= s2_valid;
@@ -340,10 +414,13 @@ module tpz_rmd_pred
       res_tag <= s2_tag;
       for (int c = 0; c < Lanes; c++) begin
         sample_t pred;
-        logic [SampleW+5:0] blend;
-        blend = (16'(6'd32 - 6'(s2_frac[c])) * 16'(s2_near[c])) + (16'(s2_frac[c]) * 16'(s2_far[c]))
-            + 16'd16;
-        pred = s2_use_fixed[c] ? s2_fixed[c] : sample_t'(blend >> 5);
+        logic signed [SampleW:0] step;
+        logic signed [SampleW+5:0] ramp;
+        logic signed [SampleW+6:0] blend;
+        step  = signed'({1'b0, s2_far[c]}) - signed'({1'b0, s2_near[c]});
+        ramp  = signed'({1'b0, s2_frac[c]}) * step;
+        blend = signed'({1'b0, s2_near[c], 5'd16}) + ramp;
+        pred  = s2_use_fixed[c] ? s2_fixed[c] : sample_t'(blend >>> 5);
         if (s2_tag.log2_size == 3'd2 && c >= 16 && !s2_tag.pair) res[c] <= '0;
         else if (s2_tag.log2_size == 3'd2)
           res[c] <= $signed({1'b0, orig_rd_data[{s2_tag.sub[0], 4'(c)}]}) - $signed({1'b0, pred});

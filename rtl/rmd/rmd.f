@@ -3,6 +3,7 @@ rtl/rmd/tpz_ref_subst.sv
 rtl/rmd/tpz_rmd_avail.sv
 rtl/rmd/tpz_rmd_walk.sv
 rtl/rmd/tpz_rmd_gather.sv
+rtl/rmd/tpz_rmd_prep.sv
 rtl/rmd/tpz_rmd_modes.sv
 rtl/rmd/tpz_rmd_pred.sv
 rtl/rmd/tpz_rmd_satd.sv

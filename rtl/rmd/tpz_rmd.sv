@@ -75,7 +75,13 @@ module tpz_rmd
       .block      (block)
   );
 
-  // Gather
+  // Gather and reference preparation
+  logic prep_idle;
+  logic load;
+  block_t load_block;
+  logic [1:0] load_third;
+  cref_t load_refs;
+  logic [CrefCount-1:0] load_avail;
   logic orig_wr_en;
   logic [BeatW+1:0] orig_wr_addr;
   logic [SrcWordW-1:0] orig_wr_data;
@@ -84,23 +90,41 @@ module tpz_rmd
   ctx_t ctx;
 
   tpz_rmd_gather u_gather (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .start       (start),
+      .ctu_x       (desc.ctu_x),
+      .ctu_y       (desc.ctu_y),
+      .slot        (desc.slot),
+      .width       (width),
+      .height      (height),
+      .block_valid (block_valid),
+      .block_ready (block_ready),
+      .block_in    (block),
+      .src_rd      (src_rd),
+      .orig_wr_en  (orig_wr_en),
+      .orig_wr_addr(orig_wr_addr),
+      .orig_wr_data(orig_wr_data),
+      .prep_idle   (prep_idle),
+      .load        (load),
+      .load_block  (load_block),
+      .load_third  (load_third),
+      .load_refs   (load_refs),
+      .load_avail  (load_avail)
+  );
+
+  tpz_rmd_prep u_prep (
       .clk          (clk),
       .rst_n        (rst_n),
       .start        (start),
-      .ctu_x        (desc.ctu_x),
-      .ctu_y        (desc.ctu_y),
-      .slot         (desc.slot),
-      .width        (width),
-      .height       (height),
       .bit_depth_10 (bit_depth_10),
       .strong_smooth(strong_smooth),
-      .block_valid  (block_valid),
-      .block_ready  (block_ready),
-      .block_in     (block),
-      .src_rd       (src_rd),
-      .orig_wr_en   (orig_wr_en),
-      .orig_wr_addr (orig_wr_addr),
-      .orig_wr_data (orig_wr_data),
+      .idle         (prep_idle),
+      .load         (load),
+      .load_block   (load_block),
+      .load_third   (load_third),
+      .load_refs    (load_refs),
+      .load_avail   (load_avail),
       .ctx_valid    (ctx_valid),
       .ctx_take     (ctx_take),
       .ctx          (ctx)

@@ -1,15 +1,16 @@
-// Reference availability of one luma block, in reference scan order
+// Reference availability of one luma block, centred on the corner like cref_t
 module tpz_rmd_avail
   import tpz_pkg::*;
+  import tpz_rmd_pkg::*;
 (
-    input  logic [        3:0] x4,
-    input  logic [        3:0] y4,
-    input  logic [        2:0] log2_size,
-    input  logic [  CtuXW-1:0] ctu_x,
-    input  logic [  CtuYW-1:0] ctu_y,
-    input  logic [ WidthW-1:0] width,
-    input  logic [HeightW-1:0] height,
-    output logic [MaxRefs-1:0] avail
+    input  logic [          3:0] x4,
+    input  logic [          3:0] y4,
+    input  logic [          2:0] log2_size,
+    input  logic [    CtuXW-1:0] ctu_x,
+    input  logic [    CtuYW-1:0] ctu_y,
+    input  logic [   WidthW-1:0] width,
+    input  logic [  HeightW-1:0] height,
+    output logic [CrefCount-1:0] avail
 );
 
   localparam int unsigned SideUnits = (RefUnits - 1) / 2;
@@ -59,17 +60,13 @@ module tpz_rmd_avail
     corner = (ctu_x != '0 || x4 != '0) && (ctu_y != '0 || y4 != '0);
   end
 
-  // Expand to samples: left rows bottom-up, corner, above columns left to right
+  // Expand to samples. Units past the block are never available, so the
+  // order does not depend on the block size.
   always_comb begin
-    avail = '0;
-    for (int size = 2; size <= 5; size++) begin
-      if (log2_size == 3'(size)) begin
-        for (int i = 0; i < MaxRefs; i++) begin
-          if (i < (2 << size)) avail[i] = left_unit[((2<<size)-1-i)/4];
-          else if (i == (2 << size)) avail[i] = corner;
-          else if (i <= (4 << size)) avail[i] = above_unit[(i-(2<<size)-1)/4];
-        end
-      end
+    avail[CrefCorner] = corner;
+    for (int t = 0; t < 4 * SideUnits; t++) begin
+      avail[CrefCorner-1-t] = left_unit[t/4];
+      avail[CrefCorner+1+t] = above_unit[t/4];
     end
   end
 

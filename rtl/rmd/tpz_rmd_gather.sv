@@ -2,13 +2,13 @@
 //
 // For each block from the walk we read the above row (from our own above line
 // in the top CTU row), the original rows and the left column, and pack the
-// rows into a third of the original buffer as 32-sample beats. The captured
-// references then go through substitution, the smoothed copy and the DC value
-// into a context that waits for the scoring side, while the reads of the next
-// block go on. The four 4x4 PUs of an 8x8 CU are read as one 8x8 block, and
-// their references are cut from it in one go, so the next reads can start
-// while the four contexts leave one by one. After the last block of a CTU we
-// save its right column and bottom row for the next CTUs.
+// rows into a third of the original buffer as 32-sample beats. The raw
+// references, centred on the corner, are loaded into the preparation while
+// the reads of the next block go on. The four 4x4 PUs of an 8x8 CU are read
+// as one 8x8 block, and their references are cut from it in one go, so the
+// next reads can start while the four PUs are loaded one by one. After the
+// last block of a CTU we save its right column and bottom row for the next
+// CTUs.
 module tpz_rmd_gather
   import tpz_pkg::*;
   import tpz_rmd_pkg::*;
@@ -22,8 +22,6 @@ module tpz_rmd_gather
     input slot_t               slot,
     input logic  [ WidthW-1:0] width,
     input logic  [HeightW-1:0] height,
-    input logic                bit_depth_10,
-    input logic                strong_smooth,
 
     input  logic   block_valid,
     output logic   block_ready,
@@ -35,17 +33,18 @@ module tpz_rmd_gather
     output logic [   BeatW+1:0] orig_wr_addr,
     output logic [SrcWordW-1:0] orig_wr_data,
 
-    output logic ctx_valid,
-    input  logic ctx_take,
-    output ctx_t ctx
+    input  logic                   prep_idle,
+    output logic                   load,
+    output block_t                 load_block,
+    output logic   [          1:0] load_third,
+    output cref_t                  load_refs,
+    output logic   [CrefCount-1:0] load_avail
 );
 
   localparam int unsigned LineWords = MaxWidth / SrcWordSamples;
   localparam int unsigned LineAddrW = $clog2(LineWords);
   localparam int unsigned WindowSamples = 3 * SrcWordSamples;
   localparam int unsigned SideMax = 2 * SrcWordSamples;
-  localparam int unsigned PartW = SampleW + 3;
-  localparam int unsigned DcSumW = SampleW + 7;
 
   typedef enum logic [2:0] {
     RIdle,
@@ -58,14 +57,6 @@ module tpz_rmd_gather
   } read_state_e;
 
   typedef enum logic [2:0] {
-    PIdle,
-    PSubst,
-    PFilter,
-    PDc,
-    PReady
-  } prep_state_e;
-
-  typedef enum logic [2:0] {
     RdNone,
     RdAbove,
     RdOrig,
@@ -76,11 +67,8 @@ module tpz_rmd_gather
   } read_e;
 
   read_state_e state;
-  prep_state_e prep;
   block_t blk;
-  block_t prep_blk;
   logic [1:0] third;
-  logic [1:0] prep_third;
   logic [6:0] step;
   logic phase;
   logic [2:0] above_done;
@@ -96,7 +84,7 @@ module tpz_rmd_gather
   logic [6:0] side;
   logic [6:0] left_rows;
   logic [6:0] row_end;
-  logic [MaxRefs-1:0] avail;
+  logic [CrefCount-1:0] avail;
 
   assign group = blk.depth == 3'd4;
   assign read_log2 = group ? 3'd3 : blk.log2_size;
@@ -125,12 +113,7 @@ module tpz_rmd_gather
   always_comb begin
     logic [15:0] unit_ok;
     logic [ 4:0] unit_end;
-    unit_ok = '0;
-    for (int size = 2; size <= 5; size++) begin
-      if (read_log2 == 3'(size)) begin
-        for (int u = 0; u < (1 << (size - 1)); u++) unit_ok[u] = avail[(2<<size)-1-4*u];
-      end
-    end
+    for (int u = 0; u < 16; u++) unit_ok[u] = avail[CrefCorner-1-4*u];
     unit_end = 5'(side >> 1);
     for (int u = 15; u >= 0; u--) begin
       if (!unit_ok[u] && 7'(u) < (side >> 1)) unit_end = 5'(u);
@@ -336,72 +319,75 @@ module tpz_rmd_gather
     end
   end
 
-  // Reference assembly in scan order
-  logic [MaxRefs-1:0][SampleW-1:0] refs_raw;
+  // Reference assembly, centred on the corner. The left column is the left
+  // CTU's right column from the block's row on when the block is at x = 0,
+  // and the above row starts 32 samples into the window after the block's x.
+  // Both are shifts by a multiple of four. Entries past the block or past the
+  // saved samples are never available, so they may hold anything.
+  cref_t refs_raw;
+  sample_t [SideMax-1:0] ref_left;
+  sample_t [SideMax-1:0] ref_above;
+  sample_t ref_corner;
 
   always_comb begin
-    sample_t [SideMax-1:0] ref_left;
-    sample_t [SideMax-1:0] ref_above;
-    sample_t ref_corner;
-    for (int t = 0; t < SideMax; t++) begin
-      ref_left[t]  = (pos_x == '0) ? right_column[6'(pos_y)+6'(t)] : left_raw[t];
-      ref_above[t] = window[7'(pos_x[4:0])+7'd32+7'(t)];
+    sample_t [CtuSize-1:0] column;
+    sample_t [WindowSamples-1:0] above_row;
+    column = right_column;
+    above_row = window;
+    for (int level = 2; level < 6; level++) begin
+      if (pos_y[level]) column = column >> (SampleW << level);
     end
-    if (pos_x != '0) ref_corner = window[7'(pos_x[4:0])+7'd31];
+    for (int level = 2; level < 5; level++) begin
+      if (pos_x[level]) above_row = above_row >> (SampleW << level);
+    end
+    for (int t = 0; t < SideMax; t++) begin
+      ref_left[t]  = (pos_x == '0) ? column[t] : left_raw[t];
+      ref_above[t] = above_row[32+t];
+    end
+    if (pos_x != '0) ref_corner = above_row[31];
     else if (pos_y != '0) ref_corner = right_column[pos_y-6'd1];
     else ref_corner = saved_corner;
 
-    refs_raw = '0;
-    for (int size = 2; size <= 5; size++) begin
-      if (read_log2 == 3'(size)) begin
-        for (int k = 0; k < (2 << size); k++) begin
-          refs_raw[(2<<size)-1-k] = ref_left[k];
-          refs_raw[(2<<size)+1+k] = ref_above[k];
-        end
-        refs_raw[2<<size] = ref_corner;
-      end
+    refs_raw[CrefCorner] = ref_corner;
+    for (int t = 0; t < SideMax; t++) begin
+      refs_raw[CrefCorner-1-t] = ref_left[t];
+      refs_raw[CrefCorner+1+t] = ref_above[t];
     end
   end
 
   // References of the four PUs of a group, cut from the group's 8x8 references
-  // and its inner column and row. Samples of units that are never available
-  // (below-left of the second and fourth PU, above-right of the fourth) are
-  // filled with any nearby sample, because substitution replaces them.
+  // and its inner column and row, centred on their corner. Samples of units
+  // that are never available (below-left of the second and fourth PU,
+  // above-right of the fourth) are filled with any nearby sample, because
+  // substitution replaces them.
   localparam int unsigned SmallRefs = 17;
+  localparam int unsigned SmallCorner = 8;
 
   typedef logic [SmallRefs-1:0][SampleW-1:0] small_refs_t;
 
   small_refs_t [3:0] group_refs;
 
   always_comb begin
-    sample_t [15:0] left8;
-    sample_t [15:0] above8;
-    sample_t corner8;
     sample_t [3:0][7:0] left;
     sample_t [3:0][7:0] above;
     sample_t [3:0] corner;
-    for (int k = 0; k < 16; k++) begin
-      left8[k]  = refs_raw[15-k];
-      above8[k] = refs_raw[17+k];
-    end
-    corner8 = refs_raw[16];
     for (int k = 0; k < 8; k++) begin
-      left[0][k]  = left8[k];
-      above[0][k] = above8[k];
+      left[0][k]  = ref_left[k];
+      above[0][k] = ref_above[k];
       left[1][k]  = inner_column[k];
-      above[1][k] = above8[4+k];
-      left[2][k]  = left8[4+k];
+      above[1][k] = ref_above[4+k];
+      left[2][k]  = ref_left[4+k];
       above[2][k] = inner_row[k];
       left[3][k]  = inner_column[(k<4)?4+k : 7];
       above[3][k] = inner_row[(k<4)?4+k : 7];
     end
-    corner = {inner_row[3], left8[3], above8[3], corner8};
+    corner = {inner_row[3], ref_left[3], ref_above[3], ref_corner};
     for (int j = 0; j < 4; j++) begin
       for (int k = 0; k < 8; k++) begin
-        group_refs[j][7-k] = left[j][k];
-        group_refs[j][9+k] = above[j][k];
+        group_refs[j][SmallCorner-1-k] = left[j][k];
+        group_refs[j][SmallCorner+1+k] = above[j][k];
       end
-      group_refs[j][8] = corner[j];
+      group_refs[j][SmallCorner] = corner[j];
     end
   end
 
@@ -415,7 +401,7 @@ module tpz_rmd_gather
   logic [1:0] group_third;
   small_refs_t [3:0] group_held;
   block_t emit_blk;
-  logic [MaxRefs-1:0] emit_avail;
+  logic [CrefCount-1:0] emit_avail;
 
   always_comb begin
     emit_blk = group_blk;
@@ -458,129 +444,24 @@ module tpz_rmd_gather
     end
   end
 
-  logic [MaxRefs-1:0][SampleW-1:0] refs_held;
-  logic [MaxRefs-1:0] avail_held;
-  logic [MaxRefs-1:0][SampleW-1:0] refs_subst;
-
-  always_ff @(posedge clk) begin
-    if (emit_capture) begin
-      refs_held <= '0;
-      refs_held[SmallRefs-1:0] <= group_held[emit_index];
-      avail_held <= emit_avail;
-    end else if (capture) begin
-      refs_held  <= refs_raw;
-      avail_held <= avail;
-    end
-  end
-
-  tpz_ref_subst u_subst (
-      .refs_in     (refs_held),
-      .avail_in    (avail_held),
-      .log2_size   (prep_blk.log2_size),
-      .bit_depth_10(bit_depth_10),
-      .refs_out    (refs_subst)
-  );
-
-  // Substituted references, centred on the corner
-  cref_t plain;
-
-  always_ff @(posedge clk) begin
-    if (prep == PSubst) begin
-      plain <= '0;
-      for (int size = 2; size <= 5; size++) begin
-        if (prep_blk.log2_size == 3'(size)) begin
-          for (int i = 0; i <= (4 << size); i++) plain[CrefCorner-(2<<size)+i] <= refs_subst[i];
-        end
-      end
-    end
-  end
-
-  // Smoothed copy: strong bilinear for 32x32 when both sides are flat, else [1 2 1]
-  localparam int unsigned FlatW = SampleW + 3;
-
-  cref_t smooth_next;
-  logic strong_use;
-  logic [6:0] prep_side;
-
-  assign prep_side = 7'(1 << prep_blk.log2_size);
+  // Load into the preparation
+  assign capture = state == RCapture && !group && prep_idle && !emitting;
+  assign group_capture = state == RCapture && group && !emitting && prep_idle;
+  assign emit_capture = emitting && prep_idle;
+  assign load = capture || emit_capture;
+  assign load_block = emit_capture ? emit_blk : blk;
+  assign load_third = emit_capture ? group_third : third;
+  assign load_avail = emit_capture ? emit_avail : avail;
 
   always_comb begin
-    logic signed [FlatW-1:0] flat_top;
-    logic signed [FlatW-1:0] flat_left;
-    logic signed [FlatW-1:0] limit;
-    limit = bit_depth_10 ? FlatW'(32) : FlatW'(8);
-    flat_top = FlatW'(plain[CrefCorner]) + FlatW'(plain[CrefCorner+64])
-        - FlatW'({plain[CrefCorner+32], 1'b0});
-    flat_left = FlatW'(plain[CrefCorner]) + FlatW'(plain[CrefCorner-64])
-        - FlatW'({plain[CrefCorner-32], 1'b0});
-    if (flat_top < 0) flat_top = -flat_top;
-    if (flat_left < 0) flat_left = -flat_left;
-    strong_use = strong_smooth && prep_blk.log2_size == 3'd5 && flat_top < limit
-        && flat_left < limit;
-
-    smooth_next = plain;
-    for (int i = 1; i < CrefCount - 1; i++) begin
-      if (i > CrefCorner - (2 * int'(prep_side)) && i < CrefCorner + (2 * int'(prep_side))) begin
-        smooth_next[i] = sample_t'((12'(plain[i-1]) + 12'({plain[i], 1'b0}) + 12'(plain[i+1])
-                                    + 12'd2) >> 2);
-      end
-    end
-    if (strong_use) begin
-      for (int k = 0; k < 63; k++) begin
-        smooth_next[CrefCorner-1-k] = sample_t'((17'((63 - k) * plain[CrefCorner])
-            + 17'((k + 1) * plain[0]) + 17'd32) >> 6);
-        smooth_next[CrefCorner+1+k] = sample_t'((17'((63 - k) * plain[CrefCorner])
-            + 17'((k + 1) * plain[CrefCount-1]) + 17'd32) >> 6);
-      end
-    end
-  end
-
-  // DC value from the plain references, partial sums of eight first
-  cref_t smooth;
-  logic [7:0][PartW-1:0] dc_part;
-  sample_t dc_value;
-
-  always_ff @(posedge clk) begin
-    if (prep == PFilter) begin
-      smooth <= smooth_next;
-      for (int g = 0; g < 4; g++) begin
-        logic [PartW-1:0] top_sum;
-        logic [PartW-1:0] left_sum;
-        top_sum  = '0;
-        left_sum = '0;
-        for (int k = 0; k < 8; k++) begin
-          if (g * 8 + k < int'(prep_side)) begin
-            top_sum  = top_sum + PartW'(plain[CrefCorner+1+g*8+k]);
-            left_sum = left_sum + PartW'(plain[CrefCorner-1-g*8-k]);
-          end
-        end
-        dc_part[g]   <= top_sum;
-        dc_part[g+4] <= left_sum;
-      end
-    end
-  end
-
-  // A 4x4 block sums its eight references at once and skips the DC stage
-  always_ff @(posedge clk) begin
-    if (prep == PFilter && prep_blk.log2_size == 3'd2) begin
-      logic [PartW-1:0] total;
-      total = PartW'(4);
-      for (int k = 1; k <= 4; k++) begin
-        total = total + PartW'(plain[CrefCorner+k]) + PartW'(plain[CrefCorner-k]);
-      end
-      dc_value <= sample_t'(total >> 3);
-    end else if (prep == PDc) begin
-      logic [DcSumW-1:0] total;
-      total = DcSumW'(prep_side);
-      for (int g = 0; g < 8; g++) total = total + DcSumW'(dc_part[g]);
-      dc_value <= sample_t'(total >> (prep_blk.log2_size + 3'd1));
+    load_refs = refs_raw;
+    if (emit_capture) begin
+      load_refs = '0;
+      load_refs[CrefCorner-SmallCorner+:SmallRefs] = group_held[emit_index];
     end
   end
 
   // Read sequencing
-  assign capture = state == RCapture && !group && prep == PIdle && !emitting;
-  assign group_capture = state == RCapture && group && !emitting && prep == PIdle;
-  assign emit_capture = emitting && prep == PIdle;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -633,41 +514,6 @@ module tpz_rmd_gather
     if (state == RIdle && block_valid) blk <= block_in;
   end
 
-  // Preparation sequencing
-  always_ff @(posedge clk) begin
-    if (!rst_n) prep <= PIdle;
-    else if (start) prep <= PIdle;
-    else begin
-      case (prep)
-        PIdle: begin
-          if (emit_capture) prep <= PSubst;
-          else if (capture) prep <= blk.finish ? PReady : PSubst;
-        end
-        PSubst: prep <= PFilter;
-        PFilter: prep <= (prep_blk.log2_size == 3'd2) ? PReady : PDc;
-        PDc: prep <= PReady;
-        PReady: if (ctx_take) prep <= PIdle;
-        default: prep <= PIdle;
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (emit_capture) begin
-      prep_blk   <= emit_blk;
-      prep_third <= group_third;
-    end else if (capture) begin
-      prep_blk   <= blk;
-      prep_third <= third;
-    end
-  end
-
   assign block_ready = state == RIdle && !start;
-  assign ctx_valid = prep == PReady;
-  assign ctx.block = prep_blk;
-  assign ctx.third = prep_third;
-  assign ctx.plain = plain;
-  assign ctx.smooth = smooth;
-  assign ctx.dc = dc_value;
 
 endmodule

@@ -30,7 +30,7 @@ bind tpz_rmd tpz_rmd_chk u_rmd_chk (
     .orig_wr_addr    (orig_wr_addr),
     .satd_fast       (u_satd.fast_valid),
     .satd_slow       (u_satd.slow_valid),
-    .totals_count    (u_score.queue_count),
+    .totals_count    (u_score.u_rank.queue_count),
     .flight_count_max(u_score.flight_count == 2'd3),
     .tail_issue      (u_score.tail_beat && u_score.issuing && u_score.beat == '0),
     .tail_mode       (u_score.tail_now),

@@ -65,6 +65,12 @@ package tpz_rmd_pkg;
     logic pu_last;
   } cand_tag_t;
 
+  // A PU by depth and z-scan index within its depth
+  typedef struct packed {
+    logic [DepthW-1:0] depth;
+    logic [PuKW-1:0]   pu_k;
+  } pu_t;
+
   localparam logic [4:0][PuIdxW-1:0] PuBase = {9'd85, 9'd21, 9'd5, 9'd1, 9'd0};
 
   // Beats of one candidate on one block: a beat holds 32 samples

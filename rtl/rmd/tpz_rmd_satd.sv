@@ -96,30 +96,15 @@ module tpz_rmd_satd
     end
   end
 
-  // Stage 2: vertical transform by accumulation over the strip
-  logic [Groups-1:0][1:0] column_of;
-  logic [Groups-1:0][2:0] row_of;
+  // Stage 2: vertical transform by accumulation over the strip. The rows of
+  // a beat that fall into one 8x8 block are first combined by Hadamard
+  // butterflies across the groups, two rows of a 16x16 block and four of an
+  // 8x8, so every accumulator adds exactly one term per beat.
   logic strip_start;
   logic strip_end;
   logic strip_first;
 
   always_comb begin
-    for (int g = 0; g < Groups; g++) begin
-      case (h_tag.log2_size)
-        3'd5: begin
-          column_of[g] = 2'(g);
-          row_of[g] = h_tag.beat[2:0];
-        end
-        3'd4: begin
-          column_of[g] = 2'(g % 2);
-          row_of[g] = {h_tag.beat[1:0], 1'(g / 2)};
-        end
-        default: begin
-          column_of[g] = 2'd0;
-          row_of[g] = {h_tag.beat[0], 2'(g)};
-        end
-      endcase
-    end
     case (h_tag.log2_size)
       3'd5: begin
         strip_start = h_tag.beat[2:0] == 3'd0;
@@ -144,6 +129,26 @@ module tpz_rmd_satd
     endcase
   end
 
+  typedef logic signed [CoefW-1:0] term_t;
+
+  // Pair sums of a 16x16 beat (group q with q + 2) and the 4-point transform
+  // of an 8x8 beat, per column u
+  term_t [7:0][1:0][1:0] pair_sum;
+  term_t [7:0][3:0] quad_sum;
+
+  always_comb begin
+    for (int u = 0; u < 8; u++) begin
+      for (int q = 0; q < 2; q++) begin
+        pair_sum[u][q][0] = term_t'(hor_t'(h_row[q*8+u])) + term_t'(hor_t'(h_row[(q+2)*8+u]));
+        pair_sum[u][q][1] = term_t'(hor_t'(h_row[q*8+u])) - term_t'(hor_t'(h_row[(q+2)*8+u]));
+      end
+      for (int f = 0; f < 4; f++) begin
+        if (f % 2 == 0) quad_sum[u][f] = pair_sum[u][0][f/2] + pair_sum[u][1][f/2];
+        else quad_sum[u][f] = pair_sum[u][0][f/2] - pair_sum[u][1][f/2];
+      end
+    end
+  end
+
   logic a_valid;
   cand_tag_t a_tag;
   logic a_first;
@@ -160,14 +165,26 @@ module tpz_rmd_satd
         for (int k = 0; k < 8; k++) begin
           for (int u = 0; u < 8; u++) begin
             coef_t sum;
-            sum = strip_start ? '0 : acc[q][k][u];
-            for (int g = 0; g < Groups; g++) begin
-              if (column_of[g] == 2'(q)) begin
-                if (^(3'(k) & row_of[g])) sum = sum - coef_t'(hor_t'(h_row[g*8+u]));
-                else sum = sum + coef_t'(hor_t'(h_row[g*8+u]));
+            term_t term;
+            logic  negate;
+            term   = '0;
+            negate = 1'b0;
+            case (h_tag.log2_size)
+              3'd5: begin
+                term   = term_t'(hor_t'(h_row[q*8+u]));
+                negate = ^(3'(k) & h_tag.beat[2:0]);
               end
-            end
-            acc[q][k][u] <= sum;
+              3'd4: begin
+                if (q < 2) term = pair_sum[u][q][k%2];
+                negate = ^(2'(k / 2) & h_tag.beat[1:0]);
+              end
+              default: begin
+                if (q == 0) term = quad_sum[u][k%4];
+                negate = (k / 4 == 1) && h_tag.beat[0];
+              end
+            endcase
+            sum = strip_start ? '0 : acc[q][k][u];
+            acc[q][k][u] <= negate ? sum - term : sum + term;
           end
         end
       end
@@ -188,8 +205,10 @@ module tpz_rmd_satd
   logic [SatdW-1:0] fast_satd;
   logic [SatdW-1:0] fast_pair_satd;
 
-  function automatic logic [CoefW-1:0] magnitude(input coef_t value);
-    return value[CoefW-1] ? CoefW'(-value) : CoefW'(value);
+  // |v| is ~v + 1 for a negative v, so each sum takes the inverted values
+  // and the count of negative ones instead of one increment per value
+  function automatic logic [CoefW-1:0] inverted(input coef_t value);
+    return value ^ {CoefW{value[CoefW-1]}};
   endfunction
 
   always_ff @(posedge clk) begin
@@ -205,11 +224,15 @@ module tpz_rmd_satd
   always_ff @(posedge clk) begin
     if (small_valid) begin
       logic [1:0][PartW-1:0] small_sum;
-      small_sum = '0;
       for (int b = 0; b < 2; b++) begin
+        logic [4:0] negatives;
+        small_sum[b] = '0;
+        negatives = '0;
         for (int i = 0; i < 16; i++) begin
-          small_sum[b] = small_sum[b] + PartW'(magnitude(coef_t'(hor_t'(small_coef[b][i]))));
+          small_sum[b] = small_sum[b] + PartW'(inverted(coef_t'(hor_t'(small_coef[b][i]))));
+          negatives = negatives + 5'(small_coef[b][i][HorW-1]);
         end
+        small_sum[b] = small_sum[b] + PartW'(negatives);
       end
       fast_satd <= SatdW'(small_sum[0] + PartW'(1)) >> 1;
       fast_pair_satd <= SatdW'(small_sum[1] + PartW'(1)) >> 1;
@@ -222,9 +245,14 @@ module tpz_rmd_satd
       for (int q = 0; q < 4; q++) begin
         for (int k = 0; k < 8; k++) begin
           logic [PartW-1:0] sum;
+          logic [3:0] negatives;
           sum = '0;
-          for (int u = 0; u < 8; u++) sum = sum + PartW'(magnitude(acc[q][k][u]));
-          part[q][k] <= sum;
+          negatives = '0;
+          for (int u = 0; u < 8; u++) begin
+            sum = sum + PartW'(inverted(acc[q][k][u]));
+            negatives = negatives + 4'(acc[q][k][u][CoefW-1]);
+          end
+          part[q][k] <= sum + PartW'(negatives);
         end
       end
       p_tag   <= a_tag;

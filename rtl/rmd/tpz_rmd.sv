@@ -81,7 +81,7 @@ module tpz_rmd
   block_t load_block;
   logic [1:0] load_third;
   cref_t load_refs;
-  logic [CrefCount-1:0] load_avail;
+  logic [RefUnits-1:0] load_avail;
   logic orig_wr_en;
   logic [BeatW+1:0] orig_wr_addr;
   logic [SrcWordW-1:0] orig_wr_data;

@@ -1,16 +1,16 @@
-// Reference availability of one luma block, centred on the corner like cref_t
+// Reference availability of one luma block in units of four samples, in scan
+// order: 16 left units bottom-up, the corner and 16 above units
 module tpz_rmd_avail
   import tpz_pkg::*;
-  import tpz_rmd_pkg::*;
 (
-    input  logic [          3:0] x4,
-    input  logic [          3:0] y4,
-    input  logic [          2:0] log2_size,
-    input  logic [    CtuXW-1:0] ctu_x,
-    input  logic [    CtuYW-1:0] ctu_y,
-    input  logic [   WidthW-1:0] width,
-    input  logic [  HeightW-1:0] height,
-    output logic [CrefCount-1:0] avail
+    input  logic [         3:0] x4,
+    input  logic [         3:0] y4,
+    input  logic [         2:0] log2_size,
+    input  logic [   CtuXW-1:0] ctu_x,
+    input  logic [   CtuYW-1:0] ctu_y,
+    input  logic [  WidthW-1:0] width,
+    input  logic [ HeightW-1:0] height,
+    output logic [RefUnits-1:0] avail
 );
 
   localparam int unsigned SideUnits = (RefUnits - 1) / 2;
@@ -60,13 +60,13 @@ module tpz_rmd_avail
     corner = (ctu_x != '0 || x4 != '0) && (ctu_y != '0 || y4 != '0);
   end
 
-  // Expand to samples. Units past the block are never available, so the
-  // order does not depend on the block size.
+  // Units past the block are never available, so the order does not depend
+  // on the block size
   always_comb begin
-    avail[CrefCorner] = corner;
-    for (int t = 0; t < 4 * SideUnits; t++) begin
-      avail[CrefCorner-1-t] = left_unit[t/4];
-      avail[CrefCorner+1+t] = above_unit[t/4];
+    avail[SideUnits] = corner;
+    for (int u = 0; u < SideUnits; u++) begin
+      avail[SideUnits-1-u] = left_unit[u];
+      avail[SideUnits+1+u] = above_unit[u];
     end
   end
 

@@ -33,12 +33,12 @@ module tpz_rmd_gather
     output logic [   BeatW+1:0] orig_wr_addr,
     output logic [SrcWordW-1:0] orig_wr_data,
 
-    input  logic                   prep_idle,
-    output logic                   load,
-    output block_t                 load_block,
-    output logic   [          1:0] load_third,
-    output cref_t                  load_refs,
-    output logic   [CrefCount-1:0] load_avail
+    input  logic                  prep_idle,
+    output logic                  load,
+    output block_t                load_block,
+    output logic   [         1:0] load_third,
+    output cref_t                 load_refs,
+    output logic   [RefUnits-1:0] load_avail
 );
 
   localparam int unsigned LineWords = MaxWidth / SrcWordSamples;
@@ -84,7 +84,7 @@ module tpz_rmd_gather
   logic [6:0] side;
   logic [6:0] left_rows;
   logic [6:0] row_end;
-  logic [CrefCount-1:0] avail;
+  logic [RefUnits-1:0] avail;
 
   assign group = blk.depth == 3'd4;
   assign read_log2 = group ? 3'd3 : blk.log2_size;
@@ -113,7 +113,7 @@ module tpz_rmd_gather
   always_comb begin
     logic [15:0] unit_ok;
     logic [ 4:0] unit_end;
-    for (int u = 0; u < 16; u++) unit_ok[u] = avail[CrefCorner-1-4*u];
+    for (int u = 0; u < 16; u++) unit_ok[u] = avail[15-u];
     unit_end = 5'(side >> 1);
     for (int u = 15; u >= 0; u--) begin
       if (!unit_ok[u] && 7'(u) < (side >> 1)) unit_end = 5'(u);
@@ -401,7 +401,7 @@ module tpz_rmd_gather
   logic [1:0] group_third;
   small_refs_t [3:0] group_held;
   block_t emit_blk;
-  logic [CrefCount-1:0] emit_avail;
+  logic [RefUnits-1:0] emit_avail;
 
   always_comb begin
     emit_blk = group_blk;

@@ -15,12 +15,12 @@ module tpz_rmd_prep
     input logic bit_depth_10,
     input logic strong_smooth,
 
-    output logic                   idle,
-    input  logic                   load,
-    input  block_t                 load_block,
-    input  logic   [          1:0] load_third,
-    input  cref_t                  load_refs,
-    input  logic   [CrefCount-1:0] load_avail,
+    output logic                  idle,
+    input  logic                  load,
+    input  block_t                load_block,
+    input  logic   [         1:0] load_third,
+    input  cref_t                 load_refs,
+    input  logic   [RefUnits-1:0] load_avail,
 
     output logic ctx_valid,
     input  logic ctx_take,
@@ -49,7 +49,7 @@ module tpz_rmd_prep
 
   // Raw references of the loaded block
   cref_t refs_held;
-  logic [CrefCount-1:0] avail_held;
+  logic [RefUnits-1:0] avail_held;
   cref_t refs_subst;
 
   always_ff @(posedge clk) begin
@@ -61,15 +61,73 @@ module tpz_rmd_prep
     end
   end
 
-  // Centred order is the scan order, and entries outside the block are never
-  // available, so the substitution runs as for a 32x32 block
-  tpz_ref_subst u_subst (
-      .refs_in     (refs_held),
-      .avail_in    (avail_held),
-      .log2_size   (3'd5),
-      .bit_depth_10(bit_depth_10),
-      .refs_out    (refs_subst)
-  );
+  // Substitution in units of four samples. Centred order is the scan order,
+  // availability comes in units (16 left, the corner, 16 above), and entries
+  // past the block are never available, so we scan the units instead of the
+  // samples. An unavailable unit takes the last sample of the nearest
+  // available unit before it, or the first sample of the first available one.
+  localparam int unsigned ScanUnits = RefUnits;
+  localparam int unsigned ScanLevels = $clog2(ScanUnits);
+
+  function automatic int unit_first(input int unit);
+    if (unit < 16) return 4 * unit;
+    if (unit == 16) return CrefCorner;
+    return CrefCorner + 1 + 4 * (unit - 17);
+  endfunction
+
+  function automatic int unit_last(input int unit);
+    if (unit == 16) return CrefCorner;
+    return unit_first(unit) + 3;
+  endfunction
+
+  function automatic int unit_of(input int index);
+    if (index < CrefCorner) return index / 4;
+    if (index == CrefCorner) return 16;
+    return 17 + (index - CrefCorner - 1) / 4;
+  endfunction
+
+  always_comb begin
+    logic [ScanUnits-1:0] unit_ok;
+    logic [ScanUnits-1:0] scan_ok;
+    sample_t [ScanUnits-1:0] scan_value;
+    logic first_found;
+    sample_t first_value;
+    sample_t fallback;
+
+    for (int unit = 0; unit < ScanUnits; unit++) begin
+      unit_ok[unit] = avail_held[unit];
+      scan_ok[unit] = unit_ok[unit];
+      scan_value[unit] = refs_held[unit_last(unit)];
+    end
+
+    // Nearest available unit at or before each unit
+    for (int level = 0; level < ScanLevels; level++) begin
+      for (int unit = ScanUnits - 1; unit >= (1 << level); unit--) begin
+        if (!scan_ok[unit]) begin
+          scan_ok[unit] = scan_ok[unit-(1<<level)];
+          scan_value[unit] = scan_value[unit-(1<<level)];
+        end
+      end
+    end
+
+    first_found = 1'b0;
+    first_value = '0;
+    for (int unit = ScanUnits - 1; unit >= 0; unit--) begin
+      if (unit_ok[unit]) begin
+        first_found = 1'b1;
+        first_value = refs_held[unit_first(unit)];
+      end
+    end
+    fallback = first_found ? first_value : (bit_depth_10 ? sample_t'(512) : sample_t'(128));
+
+    for (int i = 0; i < CrefCount; i++) begin
+      int unit;
+      unit = unit_of(i);
+      if (unit_ok[unit]) refs_subst[i] = refs_held[i];
+      else if (unit > 0 && scan_ok[unit-1]) refs_subst[i] = scan_value[unit-1];
+      else refs_subst[i] = fallback;
+    end
+  end
 
   cref_t plain;
 

@@ -101,16 +101,46 @@ the blocks of the searched PUs from the picture size and the depth limits
 alone, a 64x64 PU as its four 32x32 quadrants and the four 4x4 PUs of an 8x8
 CU as one block, so it runs ahead of the scoring. The gather reads a block's
 above row (from our own above line in the top CTU row), its original rows and
-its left column, packs the rows into one third of the original buffer and
-prepares the plain and smoothed references and the DC value while the block
-before it is scored.
+its left column, and packs the rows into one third of the original buffer.
+It then loads the raw references into tpz_rmd_prep, which substitutes them
+and prepares the smoothed copy and the DC value while the block before it is
+scored, and the gather goes on with the next block.
+
+References are kept centred on the corner in 129 entries, the left column
+below it and the above row above it, whatever the block size. The scan order
+of substitution is then the entry order, and the entries past a block are
+never available, so neither the assembly nor the substitution depends on the
+size. Availability comes in units of four samples (16 left, the corner and 16
+above), so substitution scans the 33 units instead of the samples. The left
+column of a block at the left CTU edge is the saved right column of the left
+CTU shifted by the block's row, and its above row is the read window shifted
+by the block's column, both by a multiple of four.
 
 The predictor makes 32 samples a cycle for any of the 35 modes: one row of a
 32x32 block, two rows of a 16x16, four rows of an 8x8, or a 4x4 block twice
-with two different modes. The SATD folds each beat into Hadamard accumulators
-as it arrives, so one candidate takes 32, 8 and 2 cycles on 32x32, 16x16 and
-8x8 blocks and half a cycle on a 4x4. Only the three lowest costs of a PU are
-kept, which is all the candidate store and the children's lists need.
+with two different modes. For an angular mode the references are first
+projected into one straight line of 97 entries, the above row for a vertical
+mode and the left column for a horizontal one, with the other side projected
+onto its negative end. Each sample then blends two neighbouring line entries.
+The 32 lanes form four slots of eight, and in every mode and block size the
+eight samples of a slot reach at most eight consecutive line entries (a slot
+of a 4x4 block holds two of its rows). Each slot therefore cuts a window of
+nine entries from the line with one shifter, starting at the lowest position
+of its lanes, and each lane takes its pair from the window at an offset of
+zero to seven. For example, lanes 24 to 31 of row 0 of a 32x32 block in mode 5
+read line entries 14, 14, 15, 15, 16, 16, 17 and 18, each with the entry after
+it, so that slot's window holds entries 14 to 22. This replaces a 97-way
+multiplexer per lane and sample. The blend is computed as
+``32 * near + frac * (far - near)`` and planar as
+``N * (left + top) + (x + 1) * (right - left) + (y + 1) * (below - top)``, so
+a lane has three multipliers.
+
+The SATD folds each beat into Hadamard accumulators as it arrives, so one
+candidate takes 32, 8 and 2 cycles on 32x32, 16x16 and 8x8 blocks and half a
+cycle on a 4x4. The rows of a beat that fall into the same 8x8 block, two of a
+16x16 and four of an 8x8, are first combined by butterflies, so every
+accumulator adds one term per beat. tpz_rmd_rank keeps only the three lowest
+costs of a PU, which is all the candidate store and the children's lists need.
 
 4x4 PUs
 ~~~~~~~

@@ -8,9 +8,7 @@
 module tpz_rmd_rank
   import tpz_pkg::*;
   import tpz_rmd_pkg::*;
-#(
-    localparam int unsigned CountW = $clog2(MaxRmdCands + 1)
-) (
+(
     input logic clk,
     input logic rst_n,
 
@@ -35,15 +33,16 @@ module tpz_rmd_rank
     output pu_t                   activate_pu,
     input  logic [2:0][ModeW-1:0] activate_mpm,
 
-    output logic                    update,
-    output pu_t                     sorting,
-    output logic  [     CountW-1:0] sort_count,
-    output mode_t [MaxRdoCands-1:0] sort_modes,
-    output logic                    store_wr_en,
-    output logic  [     PuIdxW-1:0] store_wr_pu,
-    output cand_t                   store_wr_entry
+    output logic               update,
+    output pu_t                sorting,
+    output mode_t [       1:0] sort_lead,
+    output logic               sort_has_second,
+    output logic               store_wr_en,
+    output logic  [PuIdxW-1:0] store_wr_pu,
+    output cand_t              store_wr_entry
 );
 
+  localparam int unsigned CountW = $clog2(MaxRmdCands + 1);
   localparam int unsigned ModeRateW = CostW + 1;
   localparam int unsigned ProductW = LambdaRmdW + 2 + ModeRateW;
   localparam int unsigned TotalsDepth = 2 * MaxRmdCands;
@@ -189,6 +188,9 @@ module tpz_rmd_rank
     end
   end
 
+  logic [CountW-1:0] sort_count;
+  mode_t [MaxRdoCands-1:0] sort_modes;
+
   tpz_rmd_sort #(
       .JrmdW(JrmdW)
   ) u_sort (
@@ -218,6 +220,8 @@ module tpz_rmd_rank
     end
   end
 
+  assign sort_lead = sort_modes[1:0];
+  assign sort_has_second = sort_count > CountW'(1);
   assign store_wr_en = update;
   assign store_wr_pu = PuBase[sorting.depth] + PuIdxW'(sorting.pu_k);
 

@@ -45,7 +45,6 @@ module tpz_rmd_score
     output logic done
 );
 
-  localparam int unsigned CountW = $clog2(MaxRmdCands + 1);
 
   typedef enum logic [2:0] {
     SIdle,
@@ -135,8 +134,8 @@ module tpz_rmd_score
   // Sorting PU and its MPMs
   pu_t activate_pu;
   logic [2:0][ModeW-1:0] activate_mpm;
-  mode_t [MaxRdoCands-1:0] sort_modes;
-  logic [CountW-1:0] sort_count;
+  mode_t [1:0] sort_lead;
+  logic sort_has_second;
 
   // List of the PU, asked for ahead while the previous block is issued, or
   // when the PU is taken
@@ -197,10 +196,10 @@ module tpz_rmd_score
       held_fallback <= list_fallback;
       held_wait <= list_wait;
       held_wait_done <= list_wait_done || written_now(list_wait);
-      held_wait_best <= list_wait_done ? list_wait_best : sort_modes[0];
+      held_wait_best <= list_wait_done ? list_wait_best : sort_lead[0];
     end else if (held && !held_wait_done && written_now(held_wait)) begin
       held_wait_done <= 1'b1;
-      held_wait_best <= sort_modes[0];
+      held_wait_best <= sort_lead[0];
     end
   end
 
@@ -231,9 +230,9 @@ module tpz_rmd_score
       .update           (update),
       .update_depth     (sorting.depth),
       .update_k         (sorting.pu_k),
-      .update_best      (sort_modes[0]),
-      .update_second    (sort_modes[1]),
-      .update_has_second(sort_count > CountW'(1))
+      .update_best      (sort_lead[0]),
+      .update_second    (sort_lead[1]),
+      .update_has_second(sort_has_second)
   );
 
   // List of the current PU. A list that is not early misses one mode, the
@@ -257,22 +256,22 @@ module tpz_rmd_score
       pu_fallback <= held_fallback;
       pu_wait <= held_wait;
       pu_wait_done <= held_wait_done || written_now(held_wait);
-      pu_wait_best <= held_wait_done ? held_wait_best : sort_modes[0];
+      pu_wait_best <= held_wait_done ? held_wait_best : sort_lead[0];
     end else if (take_arriving || (state == SList && list_valid)) begin
       pu_mask <= list_mask;
       pu_early <= list_early;
       pu_fallback <= list_fallback;
       pu_wait <= list_wait;
       pu_wait_done <= list_wait_done || written_now(list_wait);
-      pu_wait_best <= list_wait_done ? list_wait_best : sort_modes[0];
+      pu_wait_best <= list_wait_done ? list_wait_best : sort_lead[0];
     end else if (!pu_wait_done && written_now(pu_wait)) begin
       pu_wait_done <= 1'b1;
-      pu_wait_best <= sort_modes[0];
+      pu_wait_best <= sort_lead[0];
     end
   end
 
   assign tail_ready = pu_wait_done || written_now(pu_wait);
-  assign tail_best  = pu_wait_done ? pu_wait_best : sort_modes[0];
+  assign tail_best  = pu_wait_done ? pu_wait_best : sort_lead[0];
   assign tail_now   = pu_mask[tail_best] ? pu_fallback : tail_best;
 
   // Issue: modes in ascending order, beats of each mode in raster order, and
@@ -445,30 +444,30 @@ module tpz_rmd_score
   end
 
   tpz_rmd_rank u_rank (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .start         (start),
-      .rdo_count     (rdo_count),
-      .lambda        (lambda),
-      .cost_prev1    (cost_prev1),
-      .cost_prev0    (cost_prev0),
-      .cost_mpm      (cost_mpm),
-      .cost_rem      (cost_rem),
-      .satd_valid    (satd_valid),
-      .satd_tag      (satd_tag),
-      .satd          (satd),
-      .pair_satd     (pair_satd),
-      .flight_count  (flight_count),
-      .flight        (flight),
-      .activate_pu   (activate_pu),
-      .activate_mpm  (activate_mpm),
-      .update        (update),
-      .sorting       (sorting),
-      .sort_count    (sort_count),
-      .sort_modes    (sort_modes),
-      .store_wr_en   (store_wr_en),
-      .store_wr_pu   (store_wr_pu),
-      .store_wr_entry(store_wr_entry)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .start          (start),
+      .rdo_count      (rdo_count),
+      .lambda         (lambda),
+      .cost_prev1     (cost_prev1),
+      .cost_prev0     (cost_prev0),
+      .cost_mpm       (cost_mpm),
+      .cost_rem       (cost_rem),
+      .satd_valid     (satd_valid),
+      .satd_tag       (satd_tag),
+      .satd           (satd),
+      .pair_satd      (pair_satd),
+      .flight_count   (flight_count),
+      .flight         (flight),
+      .activate_pu    (activate_pu),
+      .activate_mpm   (activate_mpm),
+      .update         (update),
+      .sorting        (sorting),
+      .sort_lead      (sort_lead),
+      .sort_has_second(sort_has_second),
+      .store_wr_en    (store_wr_en),
+      .store_wr_pu    (store_wr_pu),
+      .store_wr_entry (store_wr_entry)
   );
 
 endmodule

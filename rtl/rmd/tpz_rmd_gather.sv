@@ -250,24 +250,40 @@ module tpz_rmd_gather
   assign line_samples = line_rd_data;
   assign left_select  = 5'(pos_x - 6'd1);
 
-  // Original rows packed into beats. A group packs each 4x4 PU in raster
+  // Original rows packed into beats. The row is first shifted to the block's
+  // column, then to its lanes in the beat. A group packs each 4x4 PU in raster
   // order, the left PU of a row pair in lanes 0-15 and the right one in 16-31.
   logic [9:0] lane_base;
   logic beat_full;
+  sample_t [SrcWordSamples-1:0] aligned;
   sample_t [SrcWordSamples-1:0] stage_next;
 
   always_comb begin
-    lane_base  = 10'(resp_step) << blk.log2_size;
-    beat_full  = (lane_base[4:0] + 5'(side) == 5'd0) || resp_step == side - 7'd1;
+    sample_t [SrcWordSamples-1:0] placed;
+    logic [SrcWordSamples-1:0] row_lanes;
+    aligned = src_samples;
+    for (int level = 2; level < 5; level++) begin
+      if (pos_x[level]) aligned = aligned >> (SampleW << level);
+    end
+
+    lane_base = 10'(resp_step) << blk.log2_size;
+    beat_full = (lane_base[4:0] + 5'(side) == 5'd0) || resp_step == side - 7'd1;
+    placed = aligned;
+    for (int c = 0; c < SrcWordSamples; c++) row_lanes[c] = c < int'(side);
+    for (int level = 3; level < 5; level++) begin
+      if (lane_base[level]) begin
+        placed = placed << (SampleW << level);
+        row_lanes = row_lanes << (1 << level);
+      end
+    end
+
     stage_next = stage;
     if (group) begin
       beat_full = resp_step[1:0] == 2'd3;
-      for (int c = 0; c < 8; c++) begin
-        stage_next[{1'(c/4), resp_step[1:0], 2'(c)}] = src_samples[5'(pos_x)+5'(c)];
-      end
+      for (int c = 0; c < 8; c++) stage_next[{1'(c/4), resp_step[1:0], 2'(c)}] = aligned[c];
     end else begin
       for (int c = 0; c < SrcWordSamples; c++) begin
-        if (c < int'(side)) stage_next[5'(lane_base)+5'(c)] = src_samples[5'(pos_x)+5'(c)];
+        if (row_lanes[c]) stage_next[c] = placed[c];
       end
     end
   end
@@ -282,9 +298,9 @@ module tpz_rmd_gather
 
   always_ff @(posedge clk) begin
     if (resp == RdOrig && group) begin
-      inner_column[resp_step[2:0]] <= src_samples[5'(pos_x)+5'd3];
+      inner_column[resp_step[2:0]] <= aligned[3];
       if (resp_step == 7'd3) begin
-        for (int c = 0; c < 8; c++) inner_row[c] <= src_samples[5'(pos_x)+5'(c)];
+        for (int c = 0; c < 8; c++) inner_row[c] <= aligned[c];
       end
     end
   end

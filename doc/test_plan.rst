@@ -414,9 +414,10 @@ Results
 The guard of the algorithm specification (Nominal count and cycle guard) now
 admits work against a reserve, and the reset value of ``PIC_GUARD`` is
 ``0x0A280A28``. The model and the harness follow it, and the RTL does not
-yet. Against the RTL of this build every top-level test fails, because
-``PIC_GUARD`` reads its old reset value and the count of every statistics beat
-is the old count. In a run of the list on a harness build that skipped those
+yet. Against the RTL of this build every top-level test fails (``make
+test-top``, 85 tests failed and the same-streams check of the two
+``latency*`` tests passed), because ``PIC_GUARD`` reads its old reset value
+and the count of every statistics beat is the old count. In a run of the list on a harness build that skipped those
 two comparisons (not a make target), the 25 tests with both limits at 65,535
 or with the split limit alone (``guard_split_only``) passed, so the RTL
 matches the model there in everything but the count. Every test whose CTUs

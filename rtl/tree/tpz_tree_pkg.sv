@@ -18,6 +18,27 @@ package tpz_tree_pkg;
   // an 8x8 CU in 8 to 11 on the lane of scratch slot 3
   localparam logic [LoopSlotW-1:0] TrialLoopSlot = 4'd8;
 
+  // Nominal costs of the encoder schedule, by depth of the CU (64x64 first)
+  localparam int unsigned NomW = 20;
+  typedef logic [NomW-1:0] nom_t;
+  typedef nom_t [3:0] nom_row_t;
+
+  localparam nom_t DecisionCost = 20'd4;
+  localparam nom_row_t FullChain = {20'd34, 20'd70, 20'd282, 20'd1064};
+  localparam nom_row_t FullChainSplit = {20'd48, 20'd128, 20'd338, 20'd1288};
+  localparam nom_row_t FullBeats = {20'd28, 20'd112, 20'd416, 20'd1408};
+  localparam nom_row_t FullBeatsSplit = {20'd32, 20'd192, 20'd640, 20'd2304};
+  localparam nom_row_t FallbackChain = {20'd34, 20'd70, 20'd216, 20'd852};
+  localparam nom_row_t FallbackBeats = {20'd6, 20'd24, 20'd96, 20'd384};
+
+  // 8x8 CU with NxN beside 2Nx2N, and NxN alone
+  localparam nom_t BothChain = 20'd48;
+  localparam nom_t BothBeats = 20'd54;
+  localparam nom_t NxnChain = 20'd48;
+  localparam nom_t NxnBeats = 20'd26;
+  localparam nom_t NxnFallbackChain = 20'd48;
+  localparam nom_t NxnFallbackBeats = 20'd6;
+
   // One job as the evaluation asks for it
   typedef struct packed {
     comp_e comp;

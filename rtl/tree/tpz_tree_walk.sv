@@ -1,5 +1,6 @@
 // CU quadtree walk of one CTU with a per-depth stack, in post-order.
-// On entering a CU we read the guard, its candidate entries and add its
+// On entering a CU we admit its work against the guard limits with the
+// reserve of the rest of the CTU, read its candidate entries and count its
 // nominal cost, exactly as the pre-order walk would. Its children are decided
 // first, then its unsplit hypotheses are evaluated, and the split decision
 // either keeps the children or finalizes the unsplit winner over them. The
@@ -8,9 +9,7 @@
 module tpz_tree_walk
   import tpz_pkg::*;
   import tpz_tree_pkg::*;
-#(
-    localparam int unsigned NomW = 20
-) (
+(
     input logic clk,
     input logic rst_n,
 
@@ -66,7 +65,6 @@ module tpz_tree_walk
 );
 
   localparam int unsigned NumFrames = 4;
-  localparam logic [NomW-1:0] DecisionCost = NomW'(4);
 
   typedef enum logic [3:0] {
     StIdle,
@@ -97,6 +95,13 @@ module tpz_tree_walk
     logic [DlAddrW-1:0] dl_start;
     logic [DistW-1:0] split_dist;
     logic [CostSumW-1:0] split_rate;
+    logic beside;
+    nom_t rest_chain;
+    nom_t rest_beats;
+    nom_t remain_chain;
+    nom_t remain_beats;
+    nom_t rsum_chain;
+    nom_t rsum_beats;
   } frame_t;
 
   state_e state;
@@ -108,7 +113,13 @@ module tpz_tree_walk
   /* verilator lint_on UNUSEDSIGNAL */
   cand_t [3:0] nxn_cand;
   logic [2:0] read_index;
-  logic [NomW-1:0] nom;
+  nom_t nom;
+  nom_t beats;
+  nom_t side_mark;
+  logic side_open;
+  nom_t add_chain;
+  nom_t add_beats;
+  nom_t side_chain;
   logic [2:0] pend_count;
   logic [3:0] pend_bits;
   logic [DlAddrW-1:0] dl_ptr;
@@ -126,43 +137,159 @@ module tpz_tree_walk
   assign dl_now = fin_done ? fin_dl_next : dl_ptr;
   assign eval_start = eval_pending && eval_ready;
 
-  // Chain cost of one dependent block
-  function automatic logic [NomW-1:0] chain(input logic [2:0] log2);
-    case (log2)
-      3'd2: return NomW'(9);
-      3'd3: return NomW'(30);
-      3'd4: return NomW'(66);
-      default: return NomW'(212);
-    endcase
-  endfunction
-
   function automatic logic [7:0] zscan(input logic [3:0] ux, input logic [3:0] uy);
     return {uy[3], ux[3], uy[2], ux[2], uy[1], ux[1], uy[0], ux[0]};
   endfunction
 
   // Geometry of the CU being entered
-  logic [2:0] enter_log2;
   logic [4:0] enter_units;
   logic enter_inside;
   logic enter_outside;
-  logic guard_split_now;
-  logic guard_fallback_now;
 
-  assign enter_log2 = 3'd6 - {1'b0, depth};
   assign enter_units = 5'd16 >> depth;
   assign enter_inside = {2'b00, cur.x4} + {1'b0, enter_units} <= luma_cols4
       && {2'b00, cur.y4} + {1'b0, enter_units} <= luma_rows4;
   assign enter_outside = {2'b00, cur.x4} >= luma_cols4 || {2'b00, cur.y4} >= luma_rows4;
-  assign guard_split_now = nom >= NomW'(guard_split);
-  assign guard_fallback_now = nom >= NomW'(guard_fallback);
 
   // Hypotheses of the CU being entered. The fallback drops NxN beside 2Nx2N.
   logic enter_2n;
+  logic enter_nxn_any;
   logic enter_nxn;
+  logic enter_hyp;
+  logic enter_explore;
+  logic enter_side;
+  logic fallback_now;
+  logic split_try;
+  logic split_now;
 
   assign enter_2n = enter_inside && 3'(depth) >= depth_min;
-  assign enter_nxn = enter_inside && depth == 2'd3 && depth_max == 3'd4
-      && !(guard_fallback_now && enter_2n);
+  assign enter_nxn_any = enter_inside && depth == 2'd3 && depth_max == 3'd4;
+  assign enter_nxn = enter_nxn_any && !(fallback_now && enter_2n);
+  assign enter_hyp = enter_2n || enter_nxn_any;
+  assign enter_explore = !enter_inside || (depth != 2'd3 && 3'(depth) < depth_max);
+  assign enter_side = enter_hyp && enter_explore && !side_open;
+  assign split_try = tu_split && enter_2n && !enter_nxn_any;
+
+  // Reserve of a CU: what the fallback walk charges for it, summed over the
+  // CUs it codes. n(e) counts the CUs of depth e inside the picture part of
+  // the CU, and every CU of depth min(DEPTH_MIN, 3) or deeper that is inside
+  // and not within another such CU is coded.
+  logic [1:0] leaf_depth;
+  logic nxn_leaf;
+
+  assign leaf_depth = depth_min >= 3'd3 ? 2'd3 : depth_min[1:0];
+  assign nxn_leaf = depth_min == 3'd4;
+
+  function automatic logic [1:0][NomW-1:0] reserve(input logic [3:0] x4, input logic [3:0] y4,
+                                                   input logic [1:0] cu_depth,
+                                                   input logic [5:0] cols4,
+                                                   input logic [5:0] rows4,
+                                                   input logic [1:0] min_depth,
+                                                   input logic nxn_only);
+    logic [5:0] units;
+    logic [5:0] width;
+    logic [5:0] height;
+    logic [3:0][6:0] fits;
+    logic [3:0][6:0] leaves;
+    nom_t sum_chain;
+    nom_t sum_beats;
+    units  = 6'd16 >> cu_depth;
+    width  = cols4 <= {2'b00, x4} ? '0 : cols4 - {2'b00, x4};
+    height = rows4 <= {2'b00, y4} ? '0 : rows4 - {2'b00, y4};
+    if (width > units) width = units;
+    if (height > units) height = units;
+    for (int e = 0; e < 4; e++) begin
+      fits[e] = 7'(4'(width >> (4 - e))) * 7'(4'(height >> (4 - e)));
+    end
+    sum_chain = '0;
+    sum_beats = '0;
+    for (int e = 0; e < 4; e++) begin
+      leaves[e] = '0;
+      if (2'(e) >= min_depth) begin
+        leaves[e] = fits[e];
+        if (e > 0 && 2'(e - 1) >= min_depth) leaves[e] = fits[e] - (fits[e-1] << 2);
+      end
+      sum_chain = sum_chain + NomW'(leaves[e]) * (e == 3 && nxn_only ? NxnFallbackChain
+          : FallbackChain[e]);
+      sum_beats = sum_beats + NomW'(leaves[e]) * FallbackBeats[e];
+    end
+    return {sum_beats, sum_chain};
+  endfunction
+
+  // Reserve of the next CU, registered on the way into it
+  logic [3:0] next_x4;
+  logic [3:0] next_y4;
+  logic [1:0] next_depth;
+  logic [1:0][NomW-1:0] next_reserve;
+  nom_t enter_res_chain;
+  nom_t enter_res_beats;
+
+  assign next_reserve = reserve(next_x4, next_y4, next_depth, luma_cols4, luma_rows4, leaf_depth,
+                                nxn_leaf);
+
+  always_ff @(posedge clk) begin
+    enter_res_chain <= next_reserve[0];
+    enter_res_beats <= next_reserve[1];
+  end
+
+  // Admission on entry. The rest of the CTU after this CU is what its parent
+  // still holds in reserve less the CU's own reserve.
+  nom_t rest_chain;
+  nom_t rest_beats;
+  nom_t full_chain;
+  nom_t full_beats;
+  nom_t split_chain;
+  nom_t split_beats;
+  nom_t fb_chain;
+  nom_t fb_beats;
+  nom_t kids_chain;
+  nom_t kids_beats;
+
+  assign rest_chain = depth == 2'd0 ? '0 : frame[depth-2'd1].remain_chain - enter_res_chain;
+  assign rest_beats = depth == 2'd0 ? '0 : frame[depth-2'd1].remain_beats - enter_res_beats;
+
+  always_comb begin
+    full_chain  = FullChain[depth];
+    full_beats  = FullBeats[depth];
+    split_chain = FullChainSplit[depth];
+    split_beats = FullBeatsSplit[depth];
+    fb_chain    = FallbackChain[depth];
+    fb_beats    = FallbackBeats[depth];
+    if (enter_nxn_any) begin
+      full_chain  = enter_2n ? BothChain : NxnChain;
+      full_beats  = enter_2n ? BothBeats : NxnBeats;
+      split_chain = full_chain;
+      split_beats = full_beats;
+      if (!enter_2n) begin
+        fb_chain = NxnFallbackChain;
+        fb_beats = NxnFallbackBeats;
+      end
+    end
+    kids_chain = depth == 2'd3 ? '0 : FallbackChain[depth+2'd1] << 2;
+    kids_beats = depth == 2'd3 ? '0 : FallbackBeats[depth+2'd1] << 2;
+  end
+
+  function automatic logic admit(input nom_t now_chain, input nom_t now_beats, input nom_t chain,
+                                 input nom_t beats_cost, input nom_t kids_c, input nom_t kids_b,
+                                 input logic explore, input logic side, input nom_t left_chain,
+                                 input nom_t left_beats, input logic [GuardW-1:0] limit);
+    nom_t total_chain;
+    nom_t total_beats;
+    total_chain = chain;
+    total_beats = beats_cost;
+    if (explore) begin
+      total_chain = (side ? (chain > kids_c ? chain : kids_c) : chain + kids_c) + DecisionCost;
+      total_beats = beats_cost + kids_b;
+    end
+    return now_chain + total_chain + left_chain <= NomW'(limit)
+        && now_beats + total_beats + left_beats <= NomW'({limit, 1'b0});
+  endfunction
+
+  assign fallback_now = enter_hyp && !admit(nom, beats, full_chain, full_beats, kids_chain,
+                                            kids_beats, enter_explore, enter_side, rest_chain,
+                                            rest_beats, guard_fallback);
+  assign split_now = admit(nom, beats, split_chain, split_beats, kids_chain, kids_beats,
+                           enter_explore, enter_side, rest_chain, rest_beats, guard_split);
 
   // Candidate reads: the 2Nx2N PU, then the four NxN PUs, one a cycle from
   // the entry cycle on
@@ -172,7 +299,7 @@ module tpz_tree_walk
   logic read_last;
 
   assign read_last = read_index == (cur.has_nxn ? 3'd4 : 3'd0) || (!cur.has_2n && read_index == 3'd4);
-  assign read_en = (state == StEnter && !enter_outside && (enter_2n || enter_nxn))
+  assign read_en = (state == StEnter && !enter_outside && enter_hyp)
       || (state == StReadWait && !read_last);
   assign fetch_index = state == StReadWait ? read_index + 3'd1
       : state == StEnter ? (enter_2n ? 3'd0 : 3'd1) : read_index;
@@ -200,42 +327,6 @@ module tpz_tree_walk
   assign cand_rd.half = cand_half;
   assign cand_rd.pu = read_pu;
   assign cand_rd.release_valid = state == StRelease;
-
-  // Nominal cost of the unsplit hypotheses on entry
-  logic [NomW-1:0] entry_cost;
-
-  function automatic logic [NomW-1:0] max_cost(input logic [NomW-1:0] a, input logic [NomW-1:0] b);
-    return a > b ? a : b;
-  endfunction
-
-  always_comb begin
-    logic [2:0] l;
-    logic [2:0] chroma_log2;
-    logic [NomW-1:0] blocks;
-    logic [NomW-1:0] chains;
-    logic [NomW-1:0] beats;
-    l = enter_log2 == 3'd6 ? 3'd5 : enter_log2;
-    blocks = enter_log2 == 3'd6 ? NomW'(4) : NomW'(1);
-    chroma_log2 = l == 3'd3 ? 3'd2 : l - 3'd1;
-    chains = blocks;
-    if (cur.tu && l >= 3'd4) begin
-      chroma_log2 = l - 3'd2;
-      chains = blocks << 2;
-    end
-    beats = NomW'(1) << (2 * (chroma_log2 - 3'd2));
-    entry_cost = '0;
-    if (cur.has_2n) begin
-      if (cur.fallback) begin
-        entry_cost = blocks * chain(l) + DecisionCost + blocks * chain(chroma_log2) + DecisionCost;
-      end else begin
-        entry_cost = blocks * max_cost(chain(l), cur.tu ? chain(l - 3'd1) << 2 : '0) +
-            DecisionCost + chains * max_cost(chain(chroma_log2), NomW'(5) * beats) + DecisionCost;
-      end
-    end
-    if (cur.has_nxn) begin
-      entry_cost = entry_cost + ((chain(3'd2) + DecisionCost) << 2) + chain(3'd2) + DecisionCost;
-    end
-  end
 
   // Split decision
   logic [JW-1:0] j_unsplit;
@@ -274,8 +365,59 @@ module tpz_tree_walk
 
   // Walk
   logic keep_unsplit;
+  logic [3:0] child_x4;
+  logic [3:0] child_y4;
 
   assign keep_unsplit = !cur.explore || j_unsplit <= j_split;
+
+  // Next child of the parent
+  always_comb begin
+    logic [1:0] parent;
+    logic [3:0] half;
+    parent = depth - 2'd1;
+    half = 4'd8 >> parent;
+    child_x4 = frame[parent].x4 + ((frame[parent].child == 2'd0 || frame[parent].child == 2'd2) ? half : 4'd0);
+    child_y4 = frame[parent].y4 + (frame[parent].child != 2'd0 ? half : 4'd0);
+  end
+
+  always_comb begin
+    next_x4 = cur.x4;
+    next_y4 = cur.y4;
+    next_depth = depth + 2'd1;
+    if (state == StIdle) begin
+      next_x4 = '0;
+      next_y4 = '0;
+      next_depth = '0;
+    end else if (state == StReturn) begin
+      next_x4 = child_x4;
+      next_y4 = child_y4;
+      next_depth = depth;
+    end
+  end
+
+  // Counts to add once the CU's entries are read
+  always_comb begin
+    nom_t chain;
+    nom_t beats_cost;
+    logic split;
+    split = split_try && split_now;
+    chain = split ? split_chain : full_chain;
+    beats_cost = split ? split_beats : full_beats;
+    side_chain = chain;
+    add_chain = '0;
+    add_beats = '0;
+    if (fallback_now) begin
+      add_chain = fb_chain;
+      add_beats = fb_beats;
+    end else if (enter_hyp) begin
+      add_chain = enter_side ? '0 : chain;
+      add_beats = beats_cost;
+    end
+  end
+
+  nom_t add_chain_q;
+  nom_t add_beats_q;
+  nom_t side_chain_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -302,6 +444,8 @@ module tpz_tree_walk
             depth <= '0;
             frame[0] <= '0;
             nom <= '0;
+            beats <= '0;
+            side_open <= 1'b0;
             split_hit <= 1'b0;
             fallback_hit <= 1'b0;
             pend_count <= '0;
@@ -317,16 +461,25 @@ module tpz_tree_walk
             ret_rate <= '0;
             state <= StReturn;
           end else begin
-            logic explore;
-            explore = !enter_inside || (depth != 2'd3 && 3'(depth) < depth_max);
-            if (guard_split_now) split_hit <= 1'b1;
-            if (guard_fallback_now) fallback_hit <= 1'b1;
-            if (guard_fallback_now && (enter_2n || enter_nxn)) explore = 1'b0;
+            if (fallback_now) fallback_hit <= 1'b1;
+            if (split_try && !fallback_now && !split_now) split_hit <= 1'b1;
             frame[depth].has_2n <= enter_2n;
             frame[depth].has_nxn <= enter_nxn;
-            frame[depth].explore <= explore;
-            frame[depth].fallback <= guard_fallback_now;
-            frame[depth].tu <= tu_split && !guard_split_now && !guard_fallback_now && !enter_nxn;
+            frame[depth].explore <= enter_explore && !fallback_now;
+            frame[depth].fallback <= fallback_now;
+            frame[depth].tu <= split_try && !fallback_now && split_now;
+            frame[depth].beside <= enter_side && !fallback_now;
+            frame[depth].rest_chain <= rest_chain;
+            frame[depth].rest_beats <= rest_beats;
+            frame[depth].rsum_chain <= enter_hyp ? kids_chain : enter_res_chain;
+            frame[depth].rsum_beats <= enter_hyp ? kids_beats : enter_res_beats;
+            if (depth != 2'd0) begin
+              frame[depth-2'd1].remain_chain <= rest_chain;
+              frame[depth-2'd1].remain_beats <= rest_beats;
+            end
+            add_chain_q <= add_chain;
+            add_beats_q <= add_beats;
+            side_chain_q <= side_chain;
             frame[depth].coded <= enter_inside && depth != 2'd3;
             frame[depth].pend_count <= pend_count;
             frame[depth].pend_bits <= pend_bits;
@@ -348,8 +501,16 @@ module tpz_tree_walk
         end
 
         StCost: begin
-          nom <= nom + entry_cost;
+          nom <= nom + add_chain_q;
+          beats <= beats + add_beats_q;
+          if (cur.beside) begin
+            side_mark <= nom + side_chain_q;
+            side_open <= 1'b1;
+          end
           if (cur.explore) begin
+            frame[depth].remain_chain <= cur.rest_chain + cur.rsum_chain
+                + (hyp_any ? DecisionCost : '0);
+            frame[depth].remain_beats <= cur.rest_beats + cur.rsum_beats;
             if (cur.coded) begin
               pend_bits[pend_count[1:0]] <= 1'b1;
               pend_count <= pend_count + 3'd1;
@@ -367,7 +528,8 @@ module tpz_tree_walk
 
         StPost: begin
           if (hyp_any) begin
-            nom <= nom + DecisionCost;
+            nom <= (cur.beside && side_mark > nom ? side_mark : nom) + DecisionCost;
+            if (cur.beside) side_open <= 1'b0;
             eval_pending <= 1'b1;
             state <= StEval;
           end else begin
@@ -421,9 +583,7 @@ module tpz_tree_walk
             end
           end else begin
             logic [1:0] parent;
-            logic [3:0] half;
             parent = depth - 2'd1;
-            half   = 4'd8 >> parent;
             frame[parent].split_dist <= frame[parent].split_dist + ret_dist;
             frame[parent].split_rate <= frame[parent].split_rate + ret_rate;
             if (frame[parent].child == 2'd3) begin
@@ -432,8 +592,8 @@ module tpz_tree_walk
             end else begin
               frame[parent].child <= frame[parent].child + 2'd1;
               frame[depth] <= '0;
-              frame[depth].x4 <= frame[parent].x4 + ((frame[parent].child == 2'd0 || frame[parent].child == 2'd2) ? half : 4'd0);
-              frame[depth].y4 <= frame[parent].y4 + (frame[parent].child != 2'd0 ? half : 4'd0);
+              frame[depth].x4 <= child_x4;
+              frame[depth].y4 <= child_y4;
               state <= StEnter;
             end
           end
@@ -466,6 +626,12 @@ module tpz_tree_walk
   assign eval_cand = cur.cand;
   assign eval_cand_nxn = nxn_cand;
 
-  assign nominal = nom > NomW'(16'hffff) ? 16'hffff : nom[NominalW-1:0];
+  // Reported count: the chains, or the beats over two lanes where longer
+  nom_t lane_cycles;
+  nom_t ctu_count;
+
+  assign lane_cycles = (beats + NomW'(1)) >> 1;
+  assign ctu_count = lane_cycles > nom ? lane_cycles : nom;
+  assign nominal = ctu_count > NomW'({NominalW{1'b1}}) ? '1 : ctu_count[NominalW-1:0];
 
 endmodule

@@ -608,9 +608,10 @@ Search in tpz_tree
 ------------------
 
 tpz_tree walks the CU quadtree of a CTU with a stack of four frames, one per
-depth, and decides in post-order. On entering a CU it reads the guard and the
-candidate store entries and adds the CU's nominal cost, so the count and the
-guard flags are those of the pre-order walk in the specification. The children
+depth, and decides in post-order. On entering a CU it admits the CU's work
+against the guard limits, reads the candidate store entries and adds the CU's
+nominal cost, so the count and the guard flags are those of the pre-order walk
+in the specification. The children
 are decided first and committed to the final store. The CU's unsplit
 hypotheses are then coded in the lanes' scratch buffers, and if the unsplit
 side wins the split decision, its winner is committed over the children and
@@ -628,6 +629,42 @@ every job carries the half of its own CTU in ``ctu``. The taken CTU starts
 (settings latched, above line loaded) once the current CTU has drained and
 its final store half is free. At most one CTU waits in this way, so tpz_rmd
 may hold both candidate store halves.
+
+Count and admission
+~~~~~~~~~~~~~~~~~~~
+
+``tpz_tree_walk`` keeps the chain part ``N`` and the beat part ``M`` of the
+count, and each frame holds the rest after its CU and, while its children are
+walked, the reserve its children still have to code. The cost tables are
+constants in ``tpz_tree_pkg`` (``FullChain``, ``FullBeats``, their ``Split``
+forms, ``FallbackChain``, ``FallbackBeats`` and the 8x8 NxN costs).
+
+The reserve of a CU is computed from its geometry in the cycle the walk moves
+to it and registered for the entry cycle. The fallback walk codes a CU of
+depth ``e`` when the CU lies inside the picture, ``e`` is at least
+``min(DEPTH_MIN, 3)``, and its parent is not coded in the same way. With
+``n(e)`` the number of depth-``e`` CUs that fit in the part of the CU inside
+the picture, a product of two shifted widths, the reserve is the sum over
+``e`` of the fallback cost of depth ``e`` times ``n(e) - 4 * n(e - 1)``, the
+second term only where depth ``e - 1`` is coded too. For example, a 64x64 CU
+40 samples wide at ``DEPTH_MIN = 0`` holds two 32x32 CUs and
+``n(3) - 4 * n(2) = 40 - 32 = 8`` CUs of 8x8, so its chain reserve is
+``2 * 216 + 8 * 34 = 704``.
+
+In the entry cycle the rest of the CU is its parent's remaining reserve less
+the CU's own, which also becomes the parent's remaining reserve for the next
+child. Both admission checks (full search against ``GUARD_FALLBACK`` and the
+transform split against ``GUARD_SPLIT``) run side by side on the chain and
+beat parts, and the beat check compares with twice the limit. The checks
+decide the fallback, the split trial, the two flags and whether the CU runs
+beside its children. One register holds ``P`` of the CU that runs beside its
+children, because no CU inside it can do so. A CU that explores its split sets
+its frame's remaining reserve to its rest, plus its children's reserves, plus
+``H`` when it has a hypothesis. The walk reports ``max(N, ceil(M / 2))``,
+saturated to 16 bits.
+
+The hardware still evaluates a CU's unsplit hypotheses after its children, so
+a CU that the count treats as running beside its children does not do so yet.
 
 Hypotheses
 ~~~~~~~~~~
@@ -961,43 +998,55 @@ Cycles
 ~~~~~~
 
 The table sets the architecture's budget for each depth range and transform
-split setting beside the CTU period we measure, each with its test. The noise
-tests code a 256x128 picture of 10-bit noise at QP 22 at a 200-cycle read
-latency and 10% stalls, and every CTU of them reaches both guard levels, so
-they measure the guard's fallback more than the full search. The real cycles
-of the encoder are those ``tpz_tree_chk`` counts from the first job of a CTU
-to its last result.
+split setting beside what we measure, each with its test. The noise tests code
+a 256x128 picture of 10-bit noise at QP 22 at a 200-cycle read latency and 10%
+stalls under the reset guard limits of 2,600. The period is the mean over the
+picture. Real is the mean of the cycles that ``tpz_tree_chk`` counts from the
+first job of a CTU to its last result, and the count is the largest nominal
+count of the picture. ``make test-top`` prints all three in each test's log.
 
-======================  =======  ======  =======  ===================================
-Depth range, split      Budget   Period  Nominal  Test
-======================  =======  ======  =======  ===================================
-{0,1}, split on         1,280    4,450   3,010    ``second_candidate_64x64``
-{1,2}, split on         2,016    4,901   3,202    ``cycles_target_noise_depth12``
-{1,2}, split on         2,016    4,315   3,202    ``tu_split_on`` (fractal, QP 27)
-{1,2}, split off        2,016    3,709   2,880    ``tu_split_off`` (fractal, QP 27)
-{2,3}, split on         2,600    5,806   3,764    ``cycles_target_noise_depth23``
-{3,4}, split on         2,368    5,883   4,633    ``cycles_target_noise_depth34``
-reset range, split on   2,900    6,776   3,987    ``cycles_target_noise_reset``
-======================  =======  ======  =======  ===================================
+======================  =======  ======  =====  =====  ==================================
+Depth range, split      Budget   Period  Real   Count  Test
+======================  =======  ======  =====  =====  ==================================
+{0,1}, split on         2,200    4,661   4,309  2,432  ``cycles_guard_noise_depth01``
+{0,1}, split on         2,200    4,702   4,498  2,432  ``second_candidate_64x64``
+{1,2}, split on         1,984    6,294   6,147  2,564  ``cycles_target_noise_depth12``
+{1,2}, split on         1,984    4,950   5,070  2,564  ``tu_split_on`` (fractal, QP 27)
+{1,2}, split off        1,984    3,741   3,844  1,728  ``tu_split_off`` (fractal, QP 27)
+{2,3}, split on         2,600    8,347   8,264  2,590  ``cycles_target_noise_depth23``
+{3,4}, split on         2,624    6,299   6,247  2,596  ``cycles_target_noise_depth34``
+reset range, split on   2,900    7,333   6,924  2,432  ``cycles_target_noise_reset``
+======================  =======  ======  =====  =====  ==================================
 
 The budgets are the architecture's rows for the worst case of each range
-({2,3} held near 2,600 by the first guard level, {3,4} the 256 x 9 cycles of
-the 4x4 loop) and the design period for the reset range. The period is the
-mean over the picture, and ``make test-top`` prints the nominal count with it.
+({2,3} held near 2,600 by the guard) and the design period for the reset
+range.
 
-The real cycles are still above the nominal count, so its check
-(``NominalCheck``) stays off. Three things keep them there. An 8x8 CU at
-depths 3 and 4 took about 150 cycles in the traced run above, against the 37
-of its nominal cost, because its two chroma runs (about 80 cycles for the
-2Nx2N chroma and 55 for the NxN chroma) go one after the other, although its
-four NxN PUs now take about 11 cycles each. A dependent block pays
-``LaneFirstBeat`` on top of the lane latency and, unless its request was
-offered early, one cycle more for the evaluation to see the result, so a chain
-of 8x8 blocks takes 34 to 36 cycles per block against the 30 of ``c(3)``. And
-the nominal chroma step charges the five candidates as one group, while
-``tpz_tree_chroma`` runs them in two groups over the free scratch slots. The
-reset range runs all five depths through tpz_rmd, whose 6,763 cycles per CTU
-at the largest caps (see Rough search) set its period.
+On average over each picture the real cycles are 1.8 to 3.3 times the
+count, so its check
+(``NominalCheck``) stays off. The count charges the schedule of the
+specification, and the hardware does not run that schedule yet:
+
+* A CU's unsplit hypotheses are evaluated after its children rather than
+  beside them, so the two chains add up where the count takes the longer.
+* The chroma of a hypothesis starts with its luma only where its blocks do not
+  depend on the luma winner, and the five candidates go in two groups, so an
+  8x8 CU with both hypotheses runs two chroma steps one after the other.
+* The next CU's first request waits until the walk has kept the current CU,
+  finalized it and entered the next one, so the walk, the finalize and the
+  candidate reads sit between one CU's last result and the next CU's first
+  job.
+* A dependent block on the block path pays ``LaneFirstBeat`` (4 cycles)
+  between the accept and its first prediction beat on top of the lane latency
+  and the 2-cycle issue. The shortest chain is therefore 34, 70 and 216 cycles
+  per 8x8, 16x16 and 32x32 block, against the 30, 66 and 212 of ``c`` in the
+  specification.
+
+The {2,3} period rose from 5,806 cycles under the earlier count, because the
+reserve lets the transform split trial run in more CUs while the count
+charges it beside the children. The reset range also runs all five depths
+through tpz_rmd, whose 6,763 cycles per CTU at the largest caps (see Rough
+search) hold its period.
 
 Rate tables and configuration
 -----------------------------

@@ -1,8 +1,9 @@
 // Checker of tpz_tree
-// The nominal check is off. NxN loop jobs are not issued ahead of the decision
-// before them yet, and every dependent job pays the lane's first-beat delay and
-// our issue path on top of the chain cost, so real cycles exceed the nominal
-// count.
+// The nominal check is off. The count charges the side-by-side schedule, but
+// a CU's unsplit hypotheses still run after its children, the next CU waits
+// for the walk and the finalize, and a dependent block pays the lane's
+// first-beat delay on top of its chain cost, so real cycles are about two to
+// three times the count.
 bind tpz_tree tpz_tree_chk #(
     .NominalCheck(1'b0)
 ) u_tree_chk (

@@ -216,6 +216,38 @@ module tpz_tree_chk
     end
   end
 
+  // Real cycles against the count per CTU, for the log
+  logic out_seen;
+  int ctus_seen;
+  int ctus_over;
+  int excess_max;
+  longint real_sum;
+  int real_max;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_seen   <= 1'b0;
+      ctus_seen  <= 0;
+      ctus_over  <= 0;
+      excess_max <= 0;
+      real_sum   <= 0;
+      real_max   <= 0;
+    end else begin
+      out_seen <= out_valid;
+      if (out_valid && !out_seen) begin
+        ctus_seen <= ctus_seen + 1;
+        real_sum  <= real_sum + longint'(real_cycles);
+        if (int'(real_cycles) > real_max) real_max <= int'(real_cycles);
+        if (real_cycles > 32'(out_info.nominal)) begin
+          ctus_over <= ctus_over + 1;
+          if (int'(real_cycles - 32'(out_info.nominal)) > excess_max) begin
+            excess_max <= int'(real_cycles - 32'(out_info.nominal));
+          end
+        end
+      end
+    end
+  end
+
   if (NominalCheck) begin : g_nominal
     a_nominal :
     assert property (!(out_valid && !$past(
@@ -442,6 +474,9 @@ module tpz_tree_chk
         free_jobs, free_fast);
     $display("tpz_tree_chk: %0d jobs waited for a result, issue delay at most %0d cycles",
              dependent_jobs, delay_max);
+    $display("tpz_tree_chk: %0d CTUs, real cycles mean %0d max %0d, %0d CTUs above the count by at most %0d",
+             ctus_seen, ctus_seen > 0 ? int'(real_sum / longint'(ctus_seen)) : 0, real_max,
+             ctus_over, excess_max);
   end
 
   // Cover points

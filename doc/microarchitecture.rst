@@ -883,6 +883,12 @@ job goes through substitution straight into its lane's register. A request in
 cycle ``r`` therefore puts its job on the lane port in ``r + 2`` when the lane
 register is free.
 
+The unit is split in two. ``tpz_tree_lanes`` keeps the flight table, the
+stale check of the request cycle, substitution, the lane registers, the
+result return and the commits (``tpz_tree_commit``). ``tpz_tree_pool`` holds
+the gather stage, the pool entries and the last returned result, patches the
+stale units and chooses the job that goes to a lane register.
+
 The evaluation may also offer a request before the jobs that write its
 references have returned. In the request cycle we compare every reference unit
 with the jobs in flight. A unit is stale when a non-speculative job of the same

@@ -40,7 +40,7 @@ bind tpz_tree tpz_tree_chk #(
     .cur_half        (cur_half),
     .rdo_sent        (rdo_sent),
     .ctu_start       (start),
-    .pool_overflow   (u_lanes.gather_to_pool && u_lanes.pool_alloc == '0),
+    .pool_overflow   (u_lanes.u_pool.gather_to_pool && u_lanes.u_pool.pool_alloc == '0),
     .map_edge_valid  (edge_valid),
     .map_edge_comp   (edge_comp),
     .map_copy_valid  (copy_valid),

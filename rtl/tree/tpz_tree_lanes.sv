@@ -1,16 +1,15 @@
 // Job issue to the two RDO lanes, result return and scratch-to-store commits.
 // A request reads its references from the edge maps and goes to its lane's
 // register in the next cycle. When a job still in flight writes one of its
-// reference units, the request waits in a small pool instead, and the unit is
-// patched from that job's result in the cycle after the result is taken, so
-// the dependent job reaches the lane port two cycles after the result.
+// reference units, the request waits in the hold pool (tpz_tree_pool) instead,
+// and the unit is patched from that job's result in the cycle after the result
+// is taken, so the dependent job reaches the lane port two cycles after the
+// result.
 module tpz_tree_lanes
   import tpz_pkg::*;
   import tpz_tree_pkg::*;
 #(
-    localparam int unsigned Flights = 1 << FlightW,
-    localparam int unsigned PoolSize = 3,
-    localparam int unsigned PoolCountW = $clog2(PoolSize + 1)
+    localparam int unsigned Flights = 1 << FlightW
 ) (
     input logic clk,
     input logic rst_n,
@@ -128,58 +127,6 @@ module tpz_tree_lanes
   localparam int unsigned SideUnits = (RefUnits - 1) / 2;
   localparam int unsigned CornerUnit = 2 * SideUnits;
 
-  // Samples 0 to 3 of a bottom row left to right, of a right column top to bottom
-  typedef logic [3:0][SampleW-1:0] field_t;
-
-  typedef struct packed {
-    field_t [SideUnits-1:0] left;
-    field_t [SideUnits-1:0] above;
-    sample_t corner;
-  } units_t;
-
-  // Writer of every stale unit and the chunk of its result's edge that holds it
-  typedef struct packed {
-    logic [RefUnits-1:0][FlightW-1:0] src;
-    logic [RefUnits-1:0][2:0] chunk;
-    logic corner_bottom;
-  } source_t;
-
-  function automatic units_t to_units(input logic [MaxRefs-1:0][SampleW-1:0] refs,
-                                      input logic [2:0] log2);
-    units_t unit_refs;
-    unit_refs = '0;
-    for (int size = 2; size <= 5; size++) begin
-      if (int'(log2) == size) begin
-        for (int j = 0; j < (2 << (size - 2)); j++) begin
-          for (int s = 0; s < 4; s++) begin
-            unit_refs.left[j][s]  = refs[(2<<size)-1-4*j-s];
-            unit_refs.above[j][s] = refs[(2<<size)+1+4*j+s];
-          end
-        end
-        unit_refs.corner = refs[2<<size];
-      end
-    end
-    return unit_refs;
-  endfunction
-
-  function automatic logic [MaxRefs-1:0][SampleW-1:0] to_refs(input units_t unit_refs,
-                                                              input logic [2:0] log2);
-    logic [MaxRefs-1:0][SampleW-1:0] refs;
-    refs = '0;
-    for (int size = 2; size <= 5; size++) begin
-      if (int'(log2) == size) begin
-        for (int j = 0; j < (2 << (size - 2)); j++) begin
-          for (int s = 0; s < 4; s++) begin
-            refs[(2<<size)-1-4*j-s] = unit_refs.left[j][s];
-            refs[(2<<size)+1+4*j+s] = unit_refs.above[j][s];
-          end
-        end
-        refs[2<<size] = unit_refs.corner;
-      end
-    end
-    return refs;
-  endfunction
-
   function automatic logic in_block(input logic [4:0] ux, input logic [4:0] uy,
                                     input logic [3:0] x4, input logic [3:0] y4,
                                     input logic [2:0] log2);
@@ -188,10 +135,8 @@ module tpz_tree_lanes
     return ux >= {1'b0, x4} && ux < {1'b0, x4} + span && uy >= {1'b0, y4} && uy < {1'b0, y4} + span;
   endfunction
 
-  // The two functions below read a few fields of a request
-  /* verilator lint_off UNUSEDSIGNAL */
-
   // Map a unit is read from, as the edge maps choose it
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [MapW-1:0] unit_map(input req_t r, input logic [4:0] ux,
                                                input logic [4:0] uy);
     logic [3:0] cu_x4;
@@ -207,19 +152,6 @@ module tpz_tree_lanes
     return FinalMap;
   endfunction
 
-  // A later loop job must not pass an earlier one it splices from
-  function automatic logic splices_from(input req_t later, input logic lane,
-                                        input logic [LoopSlotW-1:0] loop_slot);
-    logic found;
-    found = 1'b0;
-    for (int u = 0; u < LoopUnits; u++) begin
-      if (later.loop && later.comp == CompY && later.splice[u].take && later.splice[u].lane == lane
-          && later.splice[u].slot == loop_slot) begin
-        found = 1'b1;
-      end
-    end
-    return found;
-  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Stale units. Edges reach the maps in the cycle after their result is
@@ -233,7 +165,9 @@ module tpz_tree_lanes
   logic signed [Flights-1:0][5:0] first_row;
   logic signed [Flights-1:0][5:0] last_row;
   logic [RefUnits-1:0] req_stale;
-  source_t req_source;
+  logic [RefUnits-1:0][FlightW-1:0] req_src;
+  logic [RefUnits-1:0][2:0] req_chunk;
+  logic req_corner_bottom;
   logic req_double;
 
   always_comb begin
@@ -274,8 +208,10 @@ module tpz_tree_lanes
       if (req.splice[4].take) used[SideUnits+1] = 1'b0;
     end
 
-    req_stale  = '0;
-    req_source = '0;
+    req_stale = '0;
+    req_src = '0;
+    req_chunk = '0;
+    req_corner_bottom = 1'b0;
     req_double = 1'b0;
     for (int u = 0; u < RefUnits; u++) begin
       for (int f = Flights - 1; f >= 0; f--) begin
@@ -293,107 +229,28 @@ module tpz_tree_lanes
         else if (u < CornerUnit) hit = hit && on_bottom;
         else hit = hit && (on_bottom || on_right);
         if (hit) begin
-          req_double = req_double || req_stale[u];
+          req_double   = req_double || req_stale[u];
           req_stale[u] = 1'b1;
-          req_source.src[u] = FlightW'(f);
+          req_src[u]   = FlightW'(f);
           if (u < SideUnits || u == CornerUnit && !on_bottom) begin
-            req_source.chunk[u] = 3'(row - first_row[f]);
+            req_chunk[u] = 3'(row - first_row[f]);
           end else begin
-            req_source.chunk[u] = 3'(col - first_col[f]);
+            req_chunk[u] = 3'(col - first_col[f]);
           end
-          if (u == CornerUnit) req_source.corner_bottom = on_bottom;
+          if (u == CornerUnit) req_corner_bottom = on_bottom;
         end
       end
     end
   end
 
-  // Edges of the result taken in the previous cycle, for the units that missed them
-  logic returned_valid;
-  logic [FlightW-1:0] returned_id;
-  field_t [7:0] returned_bottom;
-  field_t [7:0] returned_right;
-
-  function automatic logic [RefUnits-1:0] returned_hits(
-      input logic [RefUnits-1:0] stale, input logic [RefUnits-1:0][FlightW-1:0] src,
-      input logic valid, input logic [FlightW-1:0] id);
-    logic [RefUnits-1:0] hits;
-    for (int u = 0; u < RefUnits; u++) hits[u] = stale[u] && valid && src[u] == id;
-    return hits;
-  endfunction
-
-  function automatic units_t patch(input units_t unit_refs, input logic [RefUnits-1:0] hits,
-                                   input logic [RefUnits-1:0][2:0] chunk, input logic corner_bottom,
-                                   input field_t [7:0] bottom, input field_t [7:0] right);
-    units_t patched;
-    patched = unit_refs;
-    for (int j = 0; j < SideUnits; j++) begin
-      if (hits[j]) patched.left[j] = right[chunk[j]];
-      if (hits[SideUnits+j]) patched.above[j] = bottom[chunk[SideUnits+j]];
-    end
-    if (hits[CornerUnit]) begin
-      patched.corner = corner_bottom ? bottom[chunk[CornerUnit]][3] : right[chunk[CornerUnit]][3];
-    end
-    return patched;
-  endfunction
-
-  // Request and gather stages. The maps return the samples in the cycle after
-  // the request, and the job goes from there to its lane register unless it
-  // has stale units or its lane is busy, in which case it waits in the pool.
-  logic gather_valid;
-  // Only the lane, buffer, block, loop and splice fields are used past the request
-  /* verilator lint_off UNUSEDSIGNAL */
-  req_t gather_req;
-  req_t [PoolSize-1:0] pool_req;
-  req_t issue_req;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [FlightW-1:0] gather_id;
-  logic [RefUnits-1:0] gather_stale;
-  source_t gather_source;
-  logic [RefUnits-1:0] gather_hits;
-  units_t gather_units;
-  logic gather_eligible;
-  logic gather_direct;
-  logic gather_to_pool;
-
-  logic [PoolSize-1:0] pool_valid;
-  logic [PoolSize-1:0][FlightW-1:0] pool_id;
-  units_t [PoolSize-1:0] pool_units;
-  logic [PoolSize-1:0][MaxRefs-1:0] pool_avail;
-  logic [PoolSize-1:0][RefUnits-1:0] pool_stale;
-  source_t [PoolSize-1:0] pool_source;
-  // Entry o came before entry e when pool_older[e][o] is set
-  logic [PoolSize-1:0][PoolSize-1:0] pool_older;
-  logic [PoolSize-1:0][RefUnits-1:0] pool_hits;
-  units_t [PoolSize-1:0] pool_patched;
-  logic [PoolSize-1:0] pool_eligible;
-  logic [PoolSize-1:0] pool_pick;
-  logic [PoolSize-1:0] pool_alloc;
-  logic [PoolCountW-1:0] pool_free;
-
+  // Lane register state
   logic [NumLanes-1:0] job_valid;
   logic [NumLanes-1:0] job_ready;
-  logic [NumLanes-1:0] lane_free;
   job_t job_q[NumLanes];
-
-  assign job_ready = {job1.ready, job0.ready};
-  assign lane_free = ~job_valid | job_ready;
-
-  // A splice source still waiting on its lane port holds the splicing job back
-  function automatic logic source_offered(
-      input req_t later, input logic [NumLanes-1:0] valid, input logic [NumLanes-1:0] ready,
-      input logic [NumLanes-1:0] loop, input logic [NumLanes-1:0][LoopSlotW-1:0] loop_slot);
-    logic found;
-    found = 1'b0;
-    for (int l = 0; l < NumLanes; l++) begin
-      if (valid[l] && !ready[l] && loop[l] && splices_from(later, 1'(l), loop_slot[l])) begin
-        found = 1'b1;
-      end
-    end
-    return found;
-  endfunction
-
   logic [NumLanes-1:0] port_loop;
   logic [NumLanes-1:0][LoopSlotW-1:0] port_loop_slot;
+
+  assign job_ready = {job1.ready, job0.ready};
 
   always_comb begin
     for (int l = 0; l < NumLanes; l++) begin
@@ -402,158 +259,59 @@ module tpz_tree_lanes
     end
   end
 
-  // Issue choice: the oldest pool entry that is complete and whose lane is
-  // free, else the gathered request
-  always_comb begin
-    for (int e = 0; e < PoolSize; e++) begin
-      logic behind;
-      behind = source_offered(pool_req[e], job_valid, job_ready, port_loop, port_loop_slot);
-      for (int o = 0; o < PoolSize; o++) begin
-        if (pool_valid[o] && pool_older[e][o] && pool_req[o].loop && splices_from(
-                pool_req[e], pool_req[o].slot[0], pool_req[o].loop_slot
-            )) begin
-          behind = 1'b1;
-        end
-      end
-      pool_hits[e] = returned_hits(pool_stale[e], pool_source[e].src, returned_valid, returned_id);
-      pool_patched[e] = patch(
-        pool_units[e],
-        pool_hits[e],
-        pool_source[e].chunk,
-        pool_source[e].corner_bottom,
-        returned_bottom,
-        returned_right
-      );
-      pool_eligible[e] = pool_valid[e] && (pool_stale[e] & ~pool_hits[e]) == '0
-          && lane_free[pool_req[e].slot[0]] && !behind;
-    end
-    for (int e = 0; e < PoolSize; e++) begin
-      pool_pick[e] = pool_eligible[e] && (pool_eligible & pool_older[e]) == '0;
-    end
-  end
-
-  always_comb begin
-    logic behind;
-    behind = source_offered(gather_req, job_valid, job_ready, port_loop, port_loop_slot);
-    for (int o = 0; o < PoolSize; o++) begin
-      if (pool_valid[o] && pool_req[o].loop && splices_from(
-              gather_req, pool_req[o].slot[0], pool_req[o].loop_slot
-          )) begin
-        behind = 1'b1;
-      end
-    end
-    gather_hits = returned_hits(gather_stale, gather_source.src, returned_valid, returned_id);
-    gather_units = to_units(ref_samples, gather_req.log2);
-    gather_units = patch(
-      gather_units,
-      gather_hits,
-      gather_source.chunk,
-      gather_source.corner_bottom,
-      returned_bottom,
-      returned_right
-    );
-    gather_eligible = gather_valid && (gather_stale & ~gather_hits) == '0
-        && lane_free[gather_req.slot[0]] && !behind;
-  end
-
-  assign gather_direct  = gather_eligible && pool_pick == '0;
-  assign gather_to_pool = gather_valid && !gather_direct;
-
-  always_comb begin
-    pool_alloc = '0;
-    for (int e = PoolSize - 1; e >= 0; e--) begin
-      if (!pool_valid[e]) pool_alloc = PoolSize'(1) << e;
-    end
-    if (!gather_to_pool) pool_alloc = '0;
-  end
-
-  // A request is taken only if the pool will have room for it, because the
-  // samples are never read twice
-  always_comb begin
-    pool_free = '0;
-    for (int e = 0; e < PoolSize; e++) pool_free = pool_free + PoolCountW'(!pool_valid[e]);
-  end
-
-  assign req_ready = rst_n && free_found && !req_blocked && pool_free > PoolCountW'(gather_to_pool);
-  assign ref_valid = req_valid && req_ready;
-  assign ref_req = req;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) gather_valid <= 1'b0;
-    else gather_valid <= ref_valid;
-  end
-
-  always_ff @(posedge clk) begin
-    if (ref_valid) begin
-      gather_req    <= req;
-      gather_id     <= free_id;
-      gather_stale  <= req_stale;
-      gather_source <= req_source;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      pool_valid <= '0;
-      pool_older <= '0;
-    end else begin
-      pool_valid <= (pool_valid & ~pool_pick) | pool_alloc;
-      for (int e = 0; e < PoolSize; e++) begin
-        for (int o = 0; o < PoolSize; o++) begin
-          if (pool_alloc[e]) pool_older[e][o] <= pool_valid[o] && !pool_pick[o];
-          else if (pool_alloc[o]) pool_older[e][o] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int e = 0; e < PoolSize; e++) begin
-      if (pool_alloc[e]) begin
-        pool_req[e]    <= gather_req;
-        pool_id[e]     <= gather_id;
-        pool_units[e]  <= gather_units;
-        pool_avail[e]  <= ref_avail;
-        pool_stale[e]  <= gather_stale & ~gather_hits;
-        pool_source[e] <= gather_source;
-      end else begin
-        pool_units[e] <= pool_patched[e];
-        pool_stale[e] <= pool_stale[e] & ~pool_hits[e];
-      end
-    end
-  end
-
-  // Issue, with substitution on the way into the lane register
+  // Gather stage and hold pool
+  logic pool_room;
+  logic pool_empty;
+  logic take;
+  result_t taken;
+  logic taken_edges;
+  logic [FlightW-1:0] taken_id;
   logic issue;
-  logic from_pool;
+  // Only the lane, buffer, block, loop and splice fields are used past the request
+  /* verilator lint_off UNUSEDSIGNAL */
+  req_t issue_req;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [FlightW-1:0] issue_id;
-  units_t pick_units;
   logic [MaxRefs-1:0][SampleW-1:0] issue_refs;
   logic [MaxRefs-1:0] issue_avail;
+
+  tpz_tree_pool u_pool (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .req_taken        (ref_valid),
+      .req              (req),
+      .req_id           (free_id),
+      .req_stale        (req_stale),
+      .req_src          (req_src),
+      .req_chunk        (req_chunk),
+      .req_corner_bottom(req_corner_bottom),
+      .ref_samples      (ref_samples),
+      .ref_avail        (ref_avail),
+      .room             (pool_room),
+      .empty            (pool_empty),
+      .taken_edges      (taken_edges),
+      .taken_id         (taken_id),
+      .taken_bottom     (taken.bottom),
+      .taken_right      (taken.right),
+      .job_valid        (job_valid),
+      .job_ready        (job_ready),
+      .port_loop        (port_loop),
+      .port_loop_slot   (port_loop_slot),
+      .issue            (issue),
+      .issue_req        (issue_req),
+      .issue_id         (issue_id),
+      .issue_refs       (issue_refs),
+      .issue_avail      (issue_avail)
+  );
+
+  assign req_ready = rst_n && free_found && !req_blocked && pool_room;
+  assign ref_valid = req_valid && req_ready;
+  assign ref_req   = req;
+
+  // Substitution on the way into the lane register
   logic [MaxRefs-1:0][SampleW-1:0] subst_refs;
   logic issue_splices;
   logic [LoopUnits-1:0] issue_unit_avail;
-
-  assign from_pool = pool_pick != '0;
-  assign issue = from_pool || gather_direct;
-
-  // A gathered request whose last writer returned in the request cycle is
-  // patched on its way to the lane, like a pool entry
-  always_comb begin
-    issue_req   = gather_req;
-    issue_id    = gather_id;
-    issue_avail = ref_avail;
-    pick_units  = gather_units;
-    for (int e = 0; e < PoolSize; e++) begin
-      if (pool_pick[e]) begin
-        issue_req   = pool_req[e];
-        issue_id    = pool_id[e];
-        issue_avail = pool_avail[e];
-        pick_units  = pool_patched[e];
-      end
-    end
-    issue_refs = from_pool || gather_hits != '0 ? to_refs(pick_units, issue_req.log2) : ref_samples;
-  end
 
   tpz_ref_subst u_subst (
       .refs_in     (issue_refs),
@@ -621,8 +379,6 @@ module tpz_tree_lanes
   logic [NumLanes-1:0] res_valid;
   logic rr_lane;
   logic grant;
-  logic take;
-  result_t taken;
 
   assign res_valid = {result1.valid, result0.valid};
   assign grant = (res_valid == 2'b11) ? rr_lane : res_valid[1];
@@ -637,8 +393,6 @@ module tpz_tree_lanes
   end
 
   // Flight table
-  logic [FlightW-1:0] taken_id;
-
   assign taken_id = FlightW'(taken.id);
 
   always_ff @(posedge clk) begin
@@ -668,7 +422,6 @@ module tpz_tree_lanes
   // job writes no map, and its held edges go to a map only on request.
   logic [NumLanes-1:0][LoopSlots-1:0][3:0][SampleW-1:0] held_bottom;
   logic [NumLanes-1:0][LoopSlots-1:0][3:0][SampleW-1:0] held_right;
-  logic taken_edges;
   logic loop_edge_go;
 
   assign taken_edges = rst_n && take && !flight[taken_id].spec;
@@ -685,10 +438,8 @@ module tpz_tree_lanes
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       done_valid <= 1'b0;
-      returned_valid <= 1'b0;
     end else begin
       done_valid <= take;
-      returned_valid <= taken_edges;
     end
   end
 
@@ -703,11 +454,6 @@ module tpz_tree_lanes
       done.sse       <= taken.sse;
       done.rate      <= taken.rate;
       done.cbf       <= taken.cbf;
-    end
-    if (taken_edges) begin
-      returned_id     <= taken_id;
-      returned_bottom <= taken.bottom;
-      returned_right  <= taken.right;
     end
   end
 
@@ -735,6 +481,6 @@ module tpz_tree_lanes
     end
   end
 
-  assign idle = flight_busy == '0 && !gather_valid && pool_valid == '0 && job_valid == '0;
+  assign idle = flight_busy == '0 && pool_empty && job_valid == '0;
 
 endmodule

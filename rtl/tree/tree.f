@@ -3,6 +3,7 @@ rtl/tree/tpz_tree_fs.sv
 rtl/tree/tpz_tree_edge_bank.sv
 rtl/tree/tpz_tree_edge.sv
 rtl/tree/tpz_tree_commit.sv
+rtl/tree/tpz_tree_pool.sv
 rtl/tree/tpz_tree_lanes.sv
 rtl/tree/tpz_tree_modes.sv
 rtl/tree/tpz_tree_tt.sv

@@ -1,0 +1,360 @@
+// Gather stage and hold pool of the job issue. A request's references arrive
+// one cycle after it was taken, and the request goes on from there unless some
+// of its reference units are still to be written by a job in flight or its lane
+// register is busy, in which case it waits in one of a few pool entries. Every
+// stale unit is patched from its writer's result in the cycle after that result
+// is taken, and one job a cycle leaves for its lane register.
+module tpz_tree_pool
+  import tpz_pkg::*;
+  import tpz_tree_pkg::*;
+#(
+    localparam int unsigned PoolSize   = 3,
+    localparam int unsigned PoolCountW = $clog2(PoolSize + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Request taken, its stale units and their writers
+    input  logic                             req_taken,
+    input  req_t                             req,
+    input  logic [ FlightW-1:0]              req_id,
+    input  logic [RefUnits-1:0]              req_stale,
+    input  logic [RefUnits-1:0][FlightW-1:0] req_src,
+    input  logic [RefUnits-1:0][        2:0] req_chunk,
+    input  logic                             req_corner_bottom,
+    input  logic [ MaxRefs-1:0][SampleW-1:0] ref_samples,
+    input  logic [ MaxRefs-1:0]              ref_avail,
+    output logic                             room,
+    output logic                             empty,
+
+    // Edges of the result taken in this cycle
+    input logic                            taken_edges,
+    input logic [FlightW-1:0]              taken_id,
+    input logic [       31:0][SampleW-1:0] taken_bottom,
+    input logic [       31:0][SampleW-1:0] taken_right,
+
+    // Lane registers
+    input logic [NumLanes-1:0]                job_valid,
+    input logic [NumLanes-1:0]                job_ready,
+    input logic [NumLanes-1:0]                port_loop,
+    input logic [NumLanes-1:0][LoopSlotW-1:0] port_loop_slot,
+
+    // Job to a lane register
+    output logic                            issue,
+    output req_t                            issue_req,
+    output logic [FlightW-1:0]              issue_id,
+    output logic [MaxRefs-1:0][SampleW-1:0] issue_refs,
+    output logic [MaxRefs-1:0]              issue_avail
+);
+
+  // Reference units of a request: left column top to bottom in 0 to 15, above
+  // row left to right in 16 to 31, then the corner
+  localparam int unsigned SideUnits = (RefUnits - 1) / 2;
+  localparam int unsigned CornerUnit = 2 * SideUnits;
+
+  // Samples 0 to 3 of a bottom row left to right, of a right column top to bottom
+  typedef logic [3:0][SampleW-1:0] field_t;
+
+  typedef struct packed {
+    field_t [SideUnits-1:0] left;
+    field_t [SideUnits-1:0] above;
+    sample_t corner;
+  } units_t;
+
+  // Writer of every stale unit and the chunk of its result's edge that holds it
+  typedef struct packed {
+    logic [RefUnits-1:0][FlightW-1:0] src;
+    logic [RefUnits-1:0][2:0] chunk;
+    logic corner_bottom;
+  } source_t;
+
+  function automatic units_t to_units(input logic [MaxRefs-1:0][SampleW-1:0] refs,
+                                      input logic [2:0] log2);
+    units_t unit_refs;
+    unit_refs = '0;
+    for (int size = 2; size <= 5; size++) begin
+      if (int'(log2) == size) begin
+        for (int j = 0; j < (2 << (size - 2)); j++) begin
+          for (int s = 0; s < 4; s++) begin
+            unit_refs.left[j][s]  = refs[(2<<size)-1-4*j-s];
+            unit_refs.above[j][s] = refs[(2<<size)+1+4*j+s];
+          end
+        end
+        unit_refs.corner = refs[2<<size];
+      end
+    end
+    return unit_refs;
+  endfunction
+
+  function automatic logic [MaxRefs-1:0][SampleW-1:0] to_refs(input units_t unit_refs,
+                                                              input logic [2:0] log2);
+    logic [MaxRefs-1:0][SampleW-1:0] refs;
+    refs = '0;
+    for (int size = 2; size <= 5; size++) begin
+      if (int'(log2) == size) begin
+        for (int j = 0; j < (2 << (size - 2)); j++) begin
+          for (int s = 0; s < 4; s++) begin
+            refs[(2<<size)-1-4*j-s] = unit_refs.left[j][s];
+            refs[(2<<size)+1+4*j+s] = unit_refs.above[j][s];
+          end
+        end
+        refs[2<<size] = unit_refs.corner;
+      end
+    end
+    return refs;
+  endfunction
+
+  // A later loop job must not pass an earlier one it splices from
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic splices_from(input req_t later, input logic lane,
+                                        input logic [LoopSlotW-1:0] loop_slot);
+    logic found;
+    found = 1'b0;
+    for (int u = 0; u < LoopUnits; u++) begin
+      if (later.loop && later.comp == CompY && later.splice[u].take && later.splice[u].lane == lane
+          && later.splice[u].slot == loop_slot) begin
+        found = 1'b1;
+      end
+    end
+    return found;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // A splice source still waiting on its lane port holds the splicing job back
+  function automatic logic source_offered(
+      input req_t later, input logic [NumLanes-1:0] valid, input logic [NumLanes-1:0] ready,
+      input logic [NumLanes-1:0] loop, input logic [NumLanes-1:0][LoopSlotW-1:0] loop_slot);
+    logic found;
+    found = 1'b0;
+    for (int l = 0; l < NumLanes; l++) begin
+      if (valid[l] && !ready[l] && loop[l] && splices_from(later, 1'(l), loop_slot[l])) begin
+        found = 1'b1;
+      end
+    end
+    return found;
+  endfunction
+
+  // Edges of the result taken in the previous cycle, for the units that missed them
+  logic returned_valid;
+  logic [FlightW-1:0] returned_id;
+  field_t [7:0] returned_bottom;
+  field_t [7:0] returned_right;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) returned_valid <= 1'b0;
+    else returned_valid <= taken_edges;
+  end
+
+  always_ff @(posedge clk) begin
+    if (taken_edges) begin
+      returned_id     <= taken_id;
+      returned_bottom <= taken_bottom;
+      returned_right  <= taken_right;
+    end
+  end
+
+  function automatic logic [RefUnits-1:0] returned_hits(
+      input logic [RefUnits-1:0] stale, input logic [RefUnits-1:0][FlightW-1:0] src,
+      input logic valid, input logic [FlightW-1:0] id);
+    logic [RefUnits-1:0] hits;
+    for (int u = 0; u < RefUnits; u++) hits[u] = stale[u] && valid && src[u] == id;
+    return hits;
+  endfunction
+
+  function automatic units_t patch(input units_t unit_refs, input logic [RefUnits-1:0] hits,
+                                   input logic [RefUnits-1:0][2:0] chunk, input logic corner_bottom,
+                                   input field_t [7:0] bottom, input field_t [7:0] right);
+    units_t patched;
+    patched = unit_refs;
+    for (int j = 0; j < SideUnits; j++) begin
+      if (hits[j]) patched.left[j] = right[chunk[j]];
+      if (hits[SideUnits+j]) patched.above[j] = bottom[chunk[SideUnits+j]];
+    end
+    if (hits[CornerUnit]) begin
+      patched.corner = corner_bottom ? bottom[chunk[CornerUnit]][3] : right[chunk[CornerUnit]][3];
+    end
+    return patched;
+  endfunction
+
+  // Gather stage and pool entries
+  logic gather_valid;
+  // Only the lane, buffer, block, loop and splice fields are used past the request
+  /* verilator lint_off UNUSEDSIGNAL */
+  req_t gather_req;
+  req_t [PoolSize-1:0] pool_req;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [FlightW-1:0] gather_id;
+  logic [RefUnits-1:0] gather_stale;
+  source_t gather_source;
+  logic [RefUnits-1:0] gather_hits;
+  units_t gather_units;
+  logic gather_eligible;
+  logic gather_direct;
+  logic gather_to_pool;
+
+  logic [PoolSize-1:0] pool_valid;
+  logic [PoolSize-1:0][FlightW-1:0] pool_id;
+  units_t [PoolSize-1:0] pool_units;
+  logic [PoolSize-1:0][MaxRefs-1:0] pool_avail;
+  logic [PoolSize-1:0][RefUnits-1:0] pool_stale;
+  source_t [PoolSize-1:0] pool_source;
+  // Entry o came before entry e when pool_older[e][o] is set
+  logic [PoolSize-1:0][PoolSize-1:0] pool_older;
+  logic [PoolSize-1:0][RefUnits-1:0] pool_hits;
+  units_t [PoolSize-1:0] pool_patched;
+  logic [PoolSize-1:0] pool_eligible;
+  logic [PoolSize-1:0] pool_pick;
+  logic [PoolSize-1:0] pool_alloc;
+  logic [PoolCountW-1:0] pool_free;
+
+  logic [NumLanes-1:0] lane_free;
+
+  assign lane_free = ~job_valid | job_ready;
+
+  // Issue choice: the oldest pool entry that is complete and whose lane is
+  // free, else the gathered request
+  always_comb begin
+    for (int e = 0; e < PoolSize; e++) begin
+      logic behind;
+      behind = source_offered(pool_req[e], job_valid, job_ready, port_loop, port_loop_slot);
+      for (int o = 0; o < PoolSize; o++) begin
+        if (pool_valid[o] && pool_older[e][o] && pool_req[o].loop && splices_from(
+                pool_req[e], pool_req[o].slot[0], pool_req[o].loop_slot
+            )) begin
+          behind = 1'b1;
+        end
+      end
+      pool_hits[e] = returned_hits(pool_stale[e], pool_source[e].src, returned_valid, returned_id);
+      pool_patched[e] = patch(
+        pool_units[e],
+        pool_hits[e],
+        pool_source[e].chunk,
+        pool_source[e].corner_bottom,
+        returned_bottom,
+        returned_right
+      );
+      pool_eligible[e] = pool_valid[e] && (pool_stale[e] & ~pool_hits[e]) == '0
+          && lane_free[pool_req[e].slot[0]] && !behind;
+    end
+    for (int e = 0; e < PoolSize; e++) begin
+      pool_pick[e] = pool_eligible[e] && (pool_eligible & pool_older[e]) == '0;
+    end
+  end
+
+  always_comb begin
+    logic behind;
+    behind = source_offered(gather_req, job_valid, job_ready, port_loop, port_loop_slot);
+    for (int o = 0; o < PoolSize; o++) begin
+      if (pool_valid[o] && pool_req[o].loop && splices_from(
+              gather_req, pool_req[o].slot[0], pool_req[o].loop_slot
+          )) begin
+        behind = 1'b1;
+      end
+    end
+    gather_hits = returned_hits(gather_stale, gather_source.src, returned_valid, returned_id);
+    gather_units = to_units(ref_samples, gather_req.log2);
+    gather_units = patch(
+      gather_units,
+      gather_hits,
+      gather_source.chunk,
+      gather_source.corner_bottom,
+      returned_bottom,
+      returned_right
+    );
+    gather_eligible = gather_valid && (gather_stale & ~gather_hits) == '0
+        && lane_free[gather_req.slot[0]] && !behind;
+  end
+
+  assign gather_direct  = gather_eligible && pool_pick == '0;
+  assign gather_to_pool = gather_valid && !gather_direct;
+
+  always_comb begin
+    pool_alloc = '0;
+    for (int e = PoolSize - 1; e >= 0; e--) begin
+      if (!pool_valid[e]) pool_alloc = PoolSize'(1) << e;
+    end
+    if (!gather_to_pool) pool_alloc = '0;
+  end
+
+  // A request is taken only if the pool will have room for it, because the
+  // samples are never read twice
+  always_comb begin
+    pool_free = '0;
+    for (int e = 0; e < PoolSize; e++) pool_free = pool_free + PoolCountW'(!pool_valid[e]);
+  end
+
+  assign room  = pool_free > PoolCountW'(gather_to_pool);
+  assign empty = !gather_valid && pool_valid == '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) gather_valid <= 1'b0;
+    else gather_valid <= req_taken;
+  end
+
+  always_ff @(posedge clk) begin
+    if (req_taken) begin
+      gather_req                  <= req;
+      gather_id                   <= req_id;
+      gather_stale                <= req_stale;
+      gather_source.src           <= req_src;
+      gather_source.chunk         <= req_chunk;
+      gather_source.corner_bottom <= req_corner_bottom;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pool_valid <= '0;
+      pool_older <= '0;
+    end else begin
+      pool_valid <= (pool_valid & ~pool_pick) | pool_alloc;
+      for (int e = 0; e < PoolSize; e++) begin
+        for (int o = 0; o < PoolSize; o++) begin
+          if (pool_alloc[e]) pool_older[e][o] <= pool_valid[o] && !pool_pick[o];
+          else if (pool_alloc[o]) pool_older[e][o] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < PoolSize; e++) begin
+      if (pool_alloc[e]) begin
+        pool_req[e]    <= gather_req;
+        pool_id[e]     <= gather_id;
+        pool_units[e]  <= gather_units;
+        pool_avail[e]  <= ref_avail;
+        pool_stale[e]  <= gather_stale & ~gather_hits;
+        pool_source[e] <= gather_source;
+      end else begin
+        pool_units[e] <= pool_patched[e];
+        pool_stale[e] <= pool_stale[e] & ~pool_hits[e];
+      end
+    end
+  end
+
+  // Issue. A gathered request whose last writer returned in the request cycle
+  // is patched on its way to the lane, like a pool entry.
+  logic   from_pool;
+  units_t pick_units;
+
+  assign from_pool = pool_pick != '0;
+  assign issue = from_pool || gather_direct;
+
+  always_comb begin
+    issue_req   = gather_req;
+    issue_id    = gather_id;
+    issue_avail = ref_avail;
+    pick_units  = gather_units;
+    for (int e = 0; e < PoolSize; e++) begin
+      if (pool_pick[e]) begin
+        issue_req   = pool_req[e];
+        issue_id    = pool_id[e];
+        issue_avail = pool_avail[e];
+        pick_units  = pool_patched[e];
+      end
+    end
+    issue_refs = from_pool || gather_hits != '0 ? to_refs(pick_units, issue_req.log2) : ref_samples;
+  end
+
+endmodule

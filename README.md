@@ -200,8 +200,7 @@ Known weaknesses:
   tests some chain jobs wait up to 11 cycles on the job port before a lane
   takes them, and the cause is not known.
 - The hold pool made tpz_tree_lanes grow from 72,000 to 189,000 cells
-  (`make synth-unit`, +467 ps), and it is still about 740 lines, over the
-  house limit of about 600. tpz_rdo_lane is 687 lines, most of them port
+  (`make synth-unit`, +467 ps). tpz_rdo_lane is 687 lines, most of them port
   connections.
 - The original cache keeps two whole CTUs in 12 RAMs (184,320 bits), more
   than the architecture's two 32x32 quadrants plus chroma, because a CTU

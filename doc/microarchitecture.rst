@@ -901,12 +901,23 @@ the request cycle counts as in flight, because its edges land one cycle too
 late for the read.
 
 A request with stale units goes into a pool with its gathered references. For
-every stale unit the entry keeps the ID of its writer and the position of the
-unit in that job's bottom row or right column. The result taken in cycle ``t``
-is registered, and in ``t + 1`` it replaces every stale unit it writes, in the
-pool and in the gather stage alike. An entry whose last stale unit is replaced
-in ``t + 1`` goes through substitution into its lane register in the same
-cycle.
+every stale unit the entry keeps the ID of its writer, and for the corner also
+whether it lies on the writer's bottom row or right column. The result taken in
+cycle ``t`` is registered with the low three bits of its ``x4`` and ``y4``, and
+in ``t + 1`` it replaces every stale unit it writes, in the pool and in the
+gather stage alike. An entry whose last stale unit is replaced in ``t + 1``
+goes through substitution into its lane register in the same cycle.
+
+Left unit ``j`` takes chunk ``y4 + j - writer y4`` of its writer's right
+column, and above unit ``j`` takes chunk ``x4 + j - writer x4`` of its bottom
+row, where a chunk is four samples. Every unit of one side that a result writes
+has the same offset modulo 8, so each entry rotates the result's two edges once
+by its own offsets, and unit ``j`` then takes chunk ``j mod 8`` of the rotated
+edge and the corner chunk 7. For example, a 16x16 request at
+``(x4, y4) = (4, 8)`` whose left units 2 and 3 wait on an 8x8 block at
+``(2, 10)`` rotates that block's right column by 6, so the two units take its
+chunks 0 and 1. The rotation costs three mux levels per edge and entry, where
+a chunk select for every unit would cost one 8:1 mux per unit.
 
 ===============================================  ===========
 Step                                             Cycle
@@ -932,8 +943,10 @@ flight table         16 entries under the job ID: CBF index, component,
                      slot, block, loop slot and the speculative flag
 gather stage         the request, its ID, its stale units and their writers
 pool                 3 entries: the request, its ID, references by unit,
-                     avail bits, stale units, writers and chunk positions
-returned result      ID, bottom row and right column of the last result
+                     avail bits, stale units, their writers and the
+                     corner's edge
+returned result      ID, low position bits, bottom row and right column of
+                     the last result
 lane registers       one job per lane
 ===================  =====================================================
 

@@ -350,13 +350,17 @@ tpz_rdo_loop              340,789    -       -       +382
 tpz_rdo_sched             2,125      492     0       +1,085
 tpz_rdo_transpose         368,000    66,291  0       +781
 tpz_rdo_scratch           86,522     10,572  56      +621
-tpz_tree_lanes            188,600    12,548  0       +467
+tpz_tree_lanes            134,621    12,294  0       +571
 ========================  =========  ======  ======  ================
 
 These runs were made on the designs as they stood during their rework. The
 rows of tpz_rdo_sched, tpz_rdo_transpose, tpz_rdo_scratch and tpz_tree_lanes
 are of the current RTL, and tpz_rdo_pred, now with the chain and background
-prediction generators, gave +620 ps with 7,508 flops on it. tpz_rdo_scratch
+prediction generators, gave +620 ps with 7,508 flops on it. tpz_tree_lanes
+gave 188,600 cells at +467 ps while every stale unit of the hold pool chose
+its chunk of the returned edge through its own 8:1 mux. With one rotation per
+edge and entry it is 134,621 cells, of which tpz_tree_pool takes 65,782, the
+substitution 20,933 and the commits 5,856. tpz_rdo_scratch
 failed by 1,043 ps on one unbuffered gate with a fanout of 57 between the
 commit size and the store and RAM addresses, and now registers the read
 position, the bank select and one read address per bank. The transposer's sixteen banks of 4,096 bits each stay in

@@ -166,7 +166,6 @@ module tpz_tree_lanes
   logic signed [Flights-1:0][5:0] last_row;
   logic [RefUnits-1:0] req_stale;
   logic [RefUnits-1:0][FlightW-1:0] req_src;
-  logic [RefUnits-1:0][2:0] req_chunk;
   logic req_corner_bottom;
   logic req_double;
 
@@ -210,7 +209,6 @@ module tpz_tree_lanes
 
     req_stale = '0;
     req_src = '0;
-    req_chunk = '0;
     req_corner_bottom = 1'b0;
     req_double = 1'b0;
     for (int u = 0; u < RefUnits; u++) begin
@@ -232,11 +230,6 @@ module tpz_tree_lanes
           req_double   = req_double || req_stale[u];
           req_stale[u] = 1'b1;
           req_src[u]   = FlightW'(f);
-          if (u < SideUnits || u == CornerUnit && !on_bottom) begin
-            req_chunk[u] = 3'(row - first_row[f]);
-          end else begin
-            req_chunk[u] = 3'(col - first_col[f]);
-          end
           if (u == CornerUnit) req_corner_bottom = on_bottom;
         end
       end
@@ -283,7 +276,6 @@ module tpz_tree_lanes
       .req_id           (free_id),
       .req_stale        (req_stale),
       .req_src          (req_src),
-      .req_chunk        (req_chunk),
       .req_corner_bottom(req_corner_bottom),
       .ref_samples      (ref_samples),
       .ref_avail        (ref_avail),
@@ -291,6 +283,8 @@ module tpz_tree_lanes
       .empty            (pool_empty),
       .taken_edges      (taken_edges),
       .taken_id         (taken_id),
+      .taken_x4         (flight[taken_id].x4[2:0]),
+      .taken_y4         (flight[taken_id].y4[2:0]),
       .taken_bottom     (taken.bottom),
       .taken_right      (taken.right),
       .job_valid        (job_valid),

@@ -20,16 +20,17 @@ module tpz_tree_pool
     input  logic [ FlightW-1:0]              req_id,
     input  logic [RefUnits-1:0]              req_stale,
     input  logic [RefUnits-1:0][FlightW-1:0] req_src,
-    input  logic [RefUnits-1:0][        2:0] req_chunk,
     input  logic                             req_corner_bottom,
     input  logic [ MaxRefs-1:0][SampleW-1:0] ref_samples,
     input  logic [ MaxRefs-1:0]              ref_avail,
     output logic                             room,
     output logic                             empty,
 
-    // Edges of the result taken in this cycle
+    // Edges of the result taken in this cycle, and the low bits of its block position
     input logic                            taken_edges,
     input logic [FlightW-1:0]              taken_id,
+    input logic [        2:0]              taken_x4,
+    input logic [        2:0]              taken_y4,
     input logic [       31:0][SampleW-1:0] taken_bottom,
     input logic [       31:0][SampleW-1:0] taken_right,
 
@@ -54,6 +55,7 @@ module tpz_tree_pool
 
   // Samples 0 to 3 of a bottom row left to right, of a right column top to bottom
   typedef logic [3:0][SampleW-1:0] field_t;
+  typedef field_t [7:0] edge_t;
 
   typedef struct packed {
     field_t [SideUnits-1:0] left;
@@ -61,10 +63,9 @@ module tpz_tree_pool
     sample_t corner;
   } units_t;
 
-  // Writer of every stale unit and the chunk of its result's edge that holds it
+  // Writer of every stale unit, and which edge of its writer the corner is on
   typedef struct packed {
     logic [RefUnits-1:0][FlightW-1:0] src;
-    logic [RefUnits-1:0][2:0] chunk;
     logic corner_bottom;
   } source_t;
 
@@ -137,8 +138,10 @@ module tpz_tree_pool
   // Edges of the result taken in the previous cycle, for the units that missed them
   logic returned_valid;
   logic [FlightW-1:0] returned_id;
-  field_t [7:0] returned_bottom;
-  field_t [7:0] returned_right;
+  logic [2:0] returned_x4;
+  logic [2:0] returned_y4;
+  edge_t returned_bottom;
+  edge_t returned_right;
 
   always_ff @(posedge clk) begin
     if (!rst_n) returned_valid <= 1'b0;
@@ -148,6 +151,8 @@ module tpz_tree_pool
   always_ff @(posedge clk) begin
     if (taken_edges) begin
       returned_id     <= taken_id;
+      returned_x4     <= taken_x4;
+      returned_y4     <= taken_y4;
       returned_bottom <= taken_bottom;
       returned_right  <= taken_right;
     end
@@ -161,18 +166,35 @@ module tpz_tree_pool
     return hits;
   endfunction
 
+  // Rotate the eight chunks of an edge so that chunk k + shift lands in k
+  function automatic edge_t rotate(input edge_t chunks, input logic [2:0] shift);
+    edge_t rotated;
+    rotated = chunks;
+    if (shift[0]) rotated = {rotated[0], rotated[7:1]};
+    if (shift[1]) rotated = {rotated[1:0], rotated[7:2]};
+    if (shift[2]) rotated = {rotated[3:0], rotated[7:4]};
+    return rotated;
+  endfunction
+
+  // A stale unit takes the chunk of its writer's edge at the unit's offset from
+  // the writer's first row or column. Every unit of one side that a result
+  // writes has that offset modulo eight, so we rotate each edge once per request,
+  // and unit j then takes chunk j mod 8 and the corner chunk 7.
   function automatic units_t patch(input units_t unit_refs, input logic [RefUnits-1:0] hits,
-                                   input logic [RefUnits-1:0][2:0] chunk, input logic corner_bottom,
-                                   input field_t [7:0] bottom, input field_t [7:0] right);
+                                   input logic corner_bottom, input logic [2:0] shift_x,
+                                   input logic [2:0] shift_y, input edge_t bottom,
+                                   input edge_t right);
     units_t patched;
+    edge_t  above_edge;
+    edge_t  left_edge;
     patched = unit_refs;
+    above_edge = rotate(bottom, shift_x);
+    left_edge = rotate(right, shift_y);
     for (int j = 0; j < SideUnits; j++) begin
-      if (hits[j]) patched.left[j] = right[chunk[j]];
-      if (hits[SideUnits+j]) patched.above[j] = bottom[chunk[SideUnits+j]];
+      if (hits[j]) patched.left[j] = left_edge[j%8];
+      if (hits[SideUnits+j]) patched.above[j] = above_edge[j%8];
     end
-    if (hits[CornerUnit]) begin
-      patched.corner = corner_bottom ? bottom[chunk[CornerUnit]][3] : right[chunk[CornerUnit]][3];
-    end
+    if (hits[CornerUnit]) patched.corner = corner_bottom ? above_edge[7][3] : left_edge[7][3];
     return patched;
   endfunction
 
@@ -228,8 +250,9 @@ module tpz_tree_pool
       pool_patched[e] = patch(
         pool_units[e],
         pool_hits[e],
-        pool_source[e].chunk,
         pool_source[e].corner_bottom,
+        pool_req[e].x4[2:0] - returned_x4,
+        pool_req[e].y4[2:0] - returned_y4,
         returned_bottom,
         returned_right
       );
@@ -256,8 +279,9 @@ module tpz_tree_pool
     gather_units = patch(
       gather_units,
       gather_hits,
-      gather_source.chunk,
       gather_source.corner_bottom,
+      gather_req.x4[2:0] - returned_x4,
+      gather_req.y4[2:0] - returned_y4,
       returned_bottom,
       returned_right
     );
@@ -297,7 +321,6 @@ module tpz_tree_pool
       gather_id                   <= req_id;
       gather_stale                <= req_stale;
       gather_source.src           <= req_src;
-      gather_source.chunk         <= req_chunk;
       gather_source.corner_bottom <= req_corner_bottom;
     end
   end

@@ -199,9 +199,9 @@ Known weaknesses:
 - `tpz_rdo_chk` bounds the latency of chain jobs only. In the 32x32 latency
   tests some chain jobs wait up to 11 cycles on the job port before a lane
   takes them, and the cause is not known.
-- The hold pool made tpz_tree_lanes grow from 72,000 to 189,000 cells
-  (`make synth-unit`, +467 ps). tpz_rdo_lane is 687 lines, most of them port
-  connections.
+- The hold pool makes tpz_tree_lanes 134,600 cells, against 72,000 without
+  it (`make synth-unit`, +571 ps), and tpz_tree_pool alone takes 65,800 of
+  them. tpz_rdo_lane is 687 lines, most of them port connections.
 - The original cache keeps two whole CTUs in 12 RAMs (184,320 bits), more
   than the architecture's two 32x32 quadrants plus chroma, because a CTU
   start fills a whole half.

@@ -357,10 +357,12 @@ These runs were made on the designs as they stood during their rework. The
 rows of tpz_rdo_sched, tpz_rdo_transpose, tpz_rdo_scratch and tpz_tree_lanes
 are of the current RTL, and tpz_rdo_pred, now with the chain and background
 prediction generators, gave +620 ps with 7,508 flops on it. tpz_tree_lanes
-gave 188,600 cells at +467 ps while every stale unit of the hold pool chose
-its chunk of the returned edge through its own 8:1 mux. With one rotation per
-edge and entry it is 134,621 cells, of which tpz_tree_pool takes 65,782, the
-substitution 20,933 and the commits 5,856. tpz_rdo_scratch
+gave 191,158 cells at +573 ps (188,600 and +467 ps in an earlier run, before
+tpz_tree_pool was split out) while every stale unit of the hold pool chose its
+chunk of the returned edge through its own 8:1 mux, and tpz_tree_pool took
+118,810 of those cells. With one rotation per edge and entry it is 134,621
+cells, of which tpz_tree_pool takes 65,782, the substitution 20,933 and the
+commits 5,856. tpz_rdo_scratch
 failed by 1,043 ps on one unbuffered gate with a fanout of 57 between the
 commit size and the store and RAM addresses, and now registers the read
 position, the bank select and one read address per bank. The transposer's sixteen banks of 4,096 bits each stay in

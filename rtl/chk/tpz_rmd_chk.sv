@@ -45,6 +45,11 @@ module tpz_rmd_chk
     input logic [BeatW+1:0] orig_wr_addr,
     /* verilator lint_on UNUSEDSIGNAL */
 
+    // Line positions of the predictor's lanes, whose slots cut nine-sample windows
+    input logic                  line_pos_valid,
+    input logic                  line_upper_unused,
+    input logic [Lanes-1:0][7:0] line_pos,
+
     input logic       satd_fast,
     input logic       satd_slow,
     input logic [5:0] totals_count,
@@ -100,6 +105,27 @@ module tpz_rmd_chk
   a_orig_halves :
   assert property (@(posedge clk) disable iff (!rst_n)
     pred_valid && orig_wr_en |-> orig_wr_addr[BeatW+1:BeatW] != pred_tag.third);
+
+  // The eight lanes of a predictor slot reach at most eight neighbouring line
+  // samples. The upper lanes of a 4x4 beat without a pair are discarded.
+  logic [3:0] slot_in_window;
+
+  always_comb begin
+    for (int slot = 0; slot < 4; slot++) begin
+      logic [7:0] low;
+      logic [7:0] high;
+      low  = line_pos[8*slot];
+      high = line_pos[8*slot];
+      for (int lane = 8 * slot; lane < 8 * slot + 8; lane++) begin
+        if (line_pos[lane] < low) low = line_pos[lane];
+        if (line_pos[lane] > high) high = line_pos[lane];
+      end
+      slot_in_window[slot] = high - low <= 8'd7 || (line_upper_unused && slot >= 2);
+    end
+  end
+
+  a_line_window :
+  assert property (@(posedge clk) disable iff (!rst_n) line_pos_valid |-> &slot_in_window);
 
   // 4x4 results overtake larger ones, so the two SATD outputs must never meet
   a_satd_one_path :

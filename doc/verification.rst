@@ -338,7 +338,7 @@ tpz_fetch                 52,714     5,847   65      +952
 tpz_out                   10,598     1,582   0       +1,494
 tpz_pre                   74,216     6,717   0       +449
 tpz_tree, edge stubbed    143,672    16,853  92      +748
-tpz_rmd                   614,679    25,986  16      -194
+tpz_rmd, unit run         410,977    26,177  16      +353
 tpz_rdo_cache             12,893     726     48      +1,474
 tpz_rdo_pred              185,808    4,140   0       +602
 tpz_rdo_fwd               173,166    4,361   0       +483
@@ -354,26 +354,30 @@ tpz_tree_lanes            134,621    12,294  0       +571
 ========================  =========  ======  ======  ================
 
 These runs were made on the designs as they stood during their rework. The
-rows of tpz_rdo_sched, tpz_rdo_transpose, tpz_rdo_scratch and tpz_tree_lanes
-are of the current RTL, and tpz_rdo_pred, now with the chain and background
-prediction generators, gave +620 ps with 7,508 flops on it. tpz_tree_lanes
-gave 191,158 cells at +573 ps (188,600 and +467 ps in an earlier run, before
-tpz_tree_pool was split out) while every stale unit of the hold pool chose its
-chunk of the returned edge through its own 8:1 mux, and tpz_tree_pool took
-118,810 of those cells. With one rotation per edge and entry it is 134,621
-cells, of which tpz_tree_pool takes 65,782, the substitution 20,933 and the
-commits 5,856. tpz_rdo_scratch
-failed by 1,043 ps on one unbuffered gate with a fanout of 57 between the
-commit size and the store and RAM addresses, and now registers the read
-position, the bank select and one read address per bank. The transposer's sixteen banks of 4,096 bits each stay in
-flops, because the wrappers tile only arrays above 4,096 bits. Two paths failed and have been cut.
-The DC sum of tpz_rdo_pred was one serial chain of 64 adds (-3,377 ps) and is
-now eight partial sums and their total in the next cycle. The path of tpz_rmd
-(-194 ps) ran from PU availability through the left-row count into the
-gather's step, and the count is now registered, which gave +490 ps for the
-gather alone. A path from the issue logic into the predictor of tpz_rmd came
-out within 40 ps of the clock in two runs and has not been run on the final
-RTL. tpz_rdo_pred also showed a long buffer chain on the fanout of the size
-decode, which placement should resolve. The whole-lane runs of tpz_rdo
-(inverse passes, transposers, scratch and lane control) did not finish, so
-those parts are not timed.
+rows of tpz_rmd, tpz_rdo_sched, tpz_rdo_transpose, tpz_rdo_scratch and
+tpz_tree_lanes are of the current RTL, and tpz_rdo_pred, now with the chain
+and background prediction generators, gave +620 ps with 7,508 flops on it.
+tpz_rdo_scratch failed by 1,043 ps on one unbuffered gate with a fanout of 57
+between the commit size and the store and RAM addresses, and now registers the
+read position, the bank select and one read address per bank. tpz_tree_lanes
+gave 191,158 cells at +573 ps while every stale unit of the hold pool chose
+its chunk of the returned edge through its own 8:1 mux, and with one rotation
+per edge and entry it is 134,621 cells, of which tpz_tree_pool takes 65,782,
+the substitution 20,933 and the commits 5,856. The transposer's
+sixteen banks of 4,096 bits each stay in flops, because the wrappers tile only
+arrays above 4,096 bits. Two paths failed and have been cut. The DC sum of
+tpz_rdo_pred was one serial chain of 64 adds (-3,377 ps) and is now eight
+partial sums and their total in the next cycle. tpz_rmd came to 614,679 cells
+at -194 ps in an earlier run, on a path from PU availability through the
+left-row count into the gather's step, and the count is now registered. Its
+row is the unit run ``make synth-unit SYN_UNIT=tpz_rmd`` of the current RTL,
+after the predictor's per-lane line multiplexers gave way to one window per
+slot of eight lanes, the gather to shifts and centred references, substitution
+to units of four samples, the strong ramp to shared multiples and the SATD
+accumulators to one term per beat. The predictor and the SATD are now its
+largest parts, at about 133,000 and 119,000 cells in the synthesis statistics,
+and its worst path runs from the SATD's 4x4 result into the sorter's costs.
+tpz_rdo_pred also showed a long buffer chain on the fanout of the size decode,
+which placement should resolve. The whole-lane runs of tpz_rdo (inverse
+passes, transposers, scratch and lane control) did not finish, so those parts
+are not timed.

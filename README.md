@@ -161,7 +161,7 @@ Targets not met:
   the 14 GB memory cap in the fine technology mapping, before ABC, after
   about 20 minutes, and tpz_rdo alone stops in the same pass. Timing is known
   per unit only (`make synth-unit`, figures in `doc/verification.rst`), and
-  the inverse passes, the lane control and the final tpz_rmd are not timed.
+  the inverse passes and the lane control are not timed.
 
 Features not built yet:
 

@@ -15,7 +15,8 @@ set path_count 10
 # before placement, so its slew would hide every other path.
 set_false_path -from [get_ports rst_n]
 
-# Block of a pin, the deepest block path that holds its instance
+# Block of a pin, the deepest block path that holds its instance, or . for
+# the top
 set blocks [lsort -decreasing [split $::env(TPZ_BLOCK_PATHS)]]
 proc block_of {name} {
   foreach block $::blocks {
@@ -23,7 +24,7 @@ proc block_of {name} {
       return $block
     }
   }
-  return tpz_top
+  return .
 }
 
 # Endpoints are data pins and outputs
@@ -83,7 +84,7 @@ report_tns > $report_dir/tns.rpt
 
 # Worst slack of the whole design and by block of the endpoint, written last
 # so a run that stops early leaves no slack file
-set lines [list [format "%-40s %.1f" . $worst_slack]]
+set lines [list [format "%-40s %.1f" all $worst_slack]]
 dict for {block pins} $block_endpoints {
   set block_path [find_timing_paths -path_delay max -to $pins -group_path_count 1]
   if {[llength $block_path]} {

@@ -92,7 +92,7 @@ synth-elab: syn-check-flow
 	  tpz_top $(SYN_SPLIT) $(SYN_BLOCKS)
 
 synth-time: syn-check-flow
-	mkdir -p $(SYN_REPORTS)
+	mkdir -p $(SYN_REPORTS) $(SYN_WORK)/elab
 	rm -f $(SYN_REPORTS)/*.rpt $(SYN_REPORTS)/slack.txt $(SYN_REPORTS)/summary.txt
 	ulimit -v $(SYN_MEMORY_KB); \
 	TPZ_LIBS="$$($(call syn_flow,$(SYN_WORK)/elab,) -s print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
@@ -108,8 +108,11 @@ synth-time: syn-check-flow
 	@echo "Worst path into each register bus:"
 	@cat $(SYN_REPORTS)/buses.rpt
 
-# Largest block first
-synth-blocks: $(foreach file,$(shell ls -S $(SYN_BLOCK_FILES) 2>/dev/null),$(SYN_WORK)/$(basename $(notdir $(file)))/done)
+# The top first, so a run stopped early can still be timed, then the largest
+# block first
+synth-blocks: $(foreach file,$(filter %/tpz_top.il,$(SYN_BLOCK_FILES)) \
+                $(filter-out %/tpz_top.il,$(shell ls -S $(SYN_BLOCK_FILES) 2>/dev/null)), \
+                $(SYN_WORK)/$(basename $(notdir $(file)))/done)
 
 $(SYN_WORK)/%/done: $(SYN_SPLIT)/%.il
 	rm -rf $(SYN_WORK)/$*

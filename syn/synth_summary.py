@@ -97,7 +97,7 @@ def main():
     finished = sum(record["done"] for record in figures.values())
 
     lines = [
-        f"worst slack  {number(slack.get('.'), 1)} ps at 2600 ps, WC corner, data pins",
+        f"worst slack  {number(slack.get('all'), 1)} ps at 2600 ps, WC corner, data pins",
         f"cells        {number(total['cells'])}",
         f"flops        {number(total['flops'])}",
         f"macros       {number(total['macros'])}",
@@ -145,9 +145,9 @@ def main():
                if not os.path.exists(os.path.join(reports, report))]
     if missing:
         print("synth: reports missing: " + " ".join(missing))
-    if "." not in slack:
+    if "all" not in slack:
         print("synth: no timed path")
-    if failures or missing or "." not in slack:
+    if failures or missing or "all" not in slack:
         sys.exit(1)
 
 

@@ -304,26 +304,90 @@ its result is not used yet and it has no testbench of its own.
 Synthesis and timing
 --------------------
 
-``make synth`` runs the OpenROAD flow named by ``FLOW_HOME`` on the whole
-design for ASAP7, with ``SYNTHESIS`` defined so every RAM wrapper over 4,096
-bits maps onto fakeram or fakeregfile macros (``syn/orfs/config.mk``). It then
-times the netlist at 2,600 ps to data pins and outputs at the slow corner
-(``syn/timing.tcl``, constraints in ``syn/tpz_top.sdc``), because resets are
-not buffered before placement. Paths from ``rst_n`` are cut in that script
-alone. The flow works in a folder under the build folder and writes
-``summary.txt`` (cells, flops, macros and worst slack, also by unit) and the
-ten worst paths. The target fails when the flow fails, a report is missing or
-no path was timed. Latches and combinational loops only warn in this flow, so
-``make elab`` stays the check for those.
+``make synth`` synthesizes the whole design for ASAP7 with the OpenROAD flow
+named by ``FLOW_HOME`` and times it at 2,600 ps at the slow corner. It defines
+``SYNTHESIS``, so every RAM wrapper over 4,096 bits maps onto fakeram or
+fakeregfile macros (``syn/orfs/config.mk``). One Yosys process cannot hold the
+design. Mapped flat, ABC was killed at 15.8 GB, and with the hierarchy kept the
+fine technology mapping stopped at a 14 GB cap after about 20 minutes. The
+flow therefore works on blocks, all from the same configuration and
+constraints, in three steps that can also be run on their own:
 
-The full design has not been synthesized yet. The hierarchical run of the
-current design (edge maps in RAM) read the sources and finished both coarse
-passes, then stopped in the fine technology mapping at the 14 GB memory cap
-after about 20 minutes, before ABC, so there is no cell count or slack for the
-whole design. tpz_rdo alone stops in the same pass at about 10 GB. The
-constant multiplies of the row and column passes (384 products of 28 bits in
-each forward pass) are the likely cause, and shift-and-add constants should
-shrink them.
+``make synth-elab``
+   elaborates tpz_top once with slang and keeps the hierarchy.
+   ``syn/split_blocks.py`` then cuts the result into the blocks named by
+   ``SYN_BLOCKS`` in ``syn/synth.mk``. A block is an instance below tpz_top
+   with the ports that slang gives its module (every interface signal becomes
+   a port of its own, for example ``job0.valid``), and it holds everything
+   below it that is not a block itself. Instances whose elaborated text is
+   the same are synthesized once. Both RDO lanes share one netlist of each
+   pass, transposer, predictor and scratch store, and so do the lane's and the
+   loop's quantizers and short transforms. The loop and lane controls depend
+   on ``LaneIndex`` and are synthesized per lane.
+
+``make synth-blocks``
+   synthesizes each block flat in a flow process of its own, ``SYN_JOBS`` at a
+   time, the top first and then the largest. ``SYN_MEMORY_KB`` caps every step
+   (9 GB by default, for one job at a time). A block that fails leaves the
+   others running. The blocks use ABC's area script, because the speed script
+   took three times as long on a block of 33,000 cells.
+
+``make synth-time``
+   reads every block netlist into one OpenSTA run, links them under tpz_top
+   and times the stitched netlist with ``syn/tpz_top.sdc``
+   (``syn/stitch.tcl``). Only the ports of tpz_top carry input and output
+   delays. Endpoints are data pins and outputs, because resets are not
+   buffered before placement, and paths from ``rst_n`` are cut in that
+   script alone.
+
+``syn/synth_summary.py`` writes ``summary.txt`` into the reports folder
+(``build/synth``) with the design's cells, flops, macros, area and worst
+slack, a row per unit, and a row per block instance with its run time and
+peak memory. The ten worst paths and the worst path into each register bus
+are written beside it. The target fails when a block is missing, a report is
+missing or no path was timed. A missing block is linked as a black box, so the
+paths into and out of it are not timed, but the rest of the design still is.
+Latches and combinational loops only warn in this flow, so ``make elab`` stays
+the check for those.
+
+The figures below come from one run of ``make synth-elab``, ``make
+synth-blocks`` and ``make synth-time`` on the RTL of this revision, with
+``SYN_JOBS=2`` and ``SYN_MEMORY_KB=4800000`` on a machine shared with other
+builds (a load of about 20 on 8 cores). tpz_rmd_pred and tpz_rmd_satd failed in
+ABC at that cap and were run again alone at ``SYN_MEMORY_KB=9000000``, where
+tpz_rmd_satd finished at 4.3 GB and tpz_rmd_pred failed in ABC again at the
+9 GB cap. Twelve blocks of tpz_rdo were not run in the session: both lane
+controls and loop controls, the forward and inverse passes, both transposers,
+the predictor and the scratch store. The target therefore failed. Cells,
+flops, macros and area count every block instance that was synthesized. Slack
+covers the linked netlist only, in which the two lanes and tpz_rmd_pred are
+black boxes, so the RDO blocks under the lanes are synthesized but not timed.
+
+=========  ========  =========  =======  ======  ==========  ======  =================
+Unit       Blocks    Cells      Flops    Macros  Area (um2)  Slack   Longest block run
+=========  ========  =========  =======  ======  ==========  ======  =================
+tpz_ctl    1 of 1    38,435     7,907    0       5,740       +1,384  9.6 min, 0.3 GB
+tpz_fetch  1 of 1    52,645     5,847    65      28,777      +1,241  3.5 min, 0.7 GB
+tpz_pre    1 of 1    84,164     6,717    0       10,040      +1,003  10.4 min, 1.4 GB
+tpz_rmd    4 of 5    369,290    22,654   16      46,298      +647    11.1 min, 3.8 GB
+tpz_tree   4 of 4    440,376    35,211   167     103,117     +436    37.2 min, 3.0 GB
+tpz_rdo    9 of 21   1,493,667  28,099   68      172,262     +490    10.7 min, 1.8 GB
+tpz_out    1 of 1    9,721      1,551    0       1,348       +1,706  0.8 min, 0.2 GB
+tpz_top    1 of 1    0          0        0       0           +978    0.4 min, 0.2 GB
+Total      22 of 35  2,488,298  107,986  316     367,582     +436
+=========  ========  =========  =======  ======  ==========  ======  =================
+
+Slack is in ps at 2,600 ps, the worst over the endpoints in the unit, and the
+row of tpz_top covers its outputs. Blocks count the distinct netlists, so the
+RDO blocks that both lanes share count once, while cells count every instance
+(eight instances of the short transforms alone give 756,360 cells). The worst
+path runs from ``clog2`` in tpz_tree_eval into the bypass flops of the edge
+banks in tpz_tree_edge. The stitched timing run took 2.4 minutes and 2.9 GB.
+tpz_rmd_satd took 7.9 minutes alone and 14.9 minutes beside another block,
+so the run times above depend on the load of the machine.
+
+Units behind flat ports
+~~~~~~~~~~~~~~~~~~~~~~~
 
 ``make synth-unit SYN_UNIT=<module>`` synthesizes one unit behind a generated
 wrapper with flat ports, and ``SYN_STUBS`` replaces named submodules with flops

@@ -111,7 +111,7 @@ synth-time: syn-check-flow
 # The top first, so a run stopped early can still be timed, then the largest
 # block first
 synth-blocks: $(foreach file,$(filter %/tpz_top.il,$(SYN_BLOCK_FILES)) \
-                $(filter-out %/tpz_top.il,$(shell ls -S $(SYN_BLOCK_FILES) 2>/dev/null)), \
+                $(filter-out %/tpz_top.il,$(if $(SYN_BLOCK_FILES),$(shell ls -S $(SYN_BLOCK_FILES)))), \
                 $(SYN_WORK)/$(basename $(notdir $(file)))/done)
 
 $(SYN_WORK)/%/done: $(SYN_SPLIT)/%.il

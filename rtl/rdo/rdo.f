@@ -1,5 +1,6 @@
 rtl/rdo/tpz_rdo_pkg.sv
 rtl/rdo/tpz_rdo_transpose.sv
+rtl/rdo/tpz_rdo_odd_products.sv
 rtl/rdo/tpz_rdo_fwd.sv
 rtl/rdo/tpz_rdo_inv.sv
 rtl/rdo/tpz_rdo_short.sv

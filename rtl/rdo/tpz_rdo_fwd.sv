@@ -1,8 +1,9 @@
 // One pass of the forward transform on a beat of two 8-point lines, one 16-point
-// line or half of a 32-point line. The 8- and 16-point lines use two butterfly
-// levels and constant products. For a 32-point line we hold the first beat, fold
-// the pair into even and odd halves for the 16-point unit and the odd products,
-// and hand out the even coefficients first.
+// line or half of a 32-point line. The 8- and 16-point lines use butterflies down
+// to the 4-point core and shared shift-and-add products. For a 32-point line we
+// hold the first beat, fold the pair into even and odd halves and hand out the
+// even coefficients first. The odd products then take two cycles over one set
+// of eight output sums, first coefficients 1 to 15 and then 17 to 31.
 module tpz_rdo_fwd
   import tpz_pkg::*;
   import tpz_rdo_pkg::*;
@@ -20,13 +21,30 @@ module tpz_rdo_fwd
   localparam int unsigned TagStages = FwdLatency + WidePassExtra;
   localparam int unsigned LineW = 17;
   localparam int unsigned StageW = 20;
-  localparam int unsigned ProdW = 28;
-  localparam int unsigned SumW = 32;
+  localparam int unsigned CoreW = StageW + 1;
+  localparam int unsigned SumW = 28;
+  localparam int unsigned OddSlots = 8;
 
   typedef logic signed [LineW-1:0] line_t;
   typedef logic signed [StageW-1:0] stage_t;
-  typedef logic signed [ProdW-1:0] prod_t;
+  typedef logic signed [CoreW-1:0] core_t;
   typedef logic signed [SumW-1:0] sum_t;
+
+  // Negative entries of odd row u, each taken as an inverted product plus one
+  function automatic int row_negatives(input int size_log2, input int u);
+    int count;
+    count = 0;
+    for (int k = 0; k < (1 << size_log2) / 2; k++) count += int'(dct_negative(size_log2, u, k));
+    return count;
+  endfunction
+
+  function automatic sum_t signed_term(input sum_t product, input bit negative);
+    return negative ? ~product : product;
+  endfunction
+
+  function automatic int unit8_negatives(input int m);
+    return m % 2 == 1 ? row_negatives(3, m) : 0;
+  endfunction
 
   beat_t tag_q[TagStages];
 
@@ -54,19 +72,15 @@ module tpz_rdo_fwd
 
   always_comb begin
     for (int k = 0; k < BeatElems; k++) begin
-      if (wide) begin
-        folded[k] = line_t'(held_q[k]) + line_t'(data_in[15-k]);
-        odd_folded[k] = line_t'(held_q[k]) - line_t'(data_in[15-k]);
-      end else begin
-        folded[k] = line_t'(data_in[k]);
-        odd_folded[k] = '0;
-      end
+      odd_folded[k] = line_t'(held_q[k]) - line_t'(data_in[15-k]);
+      if (wide) folded[k] = line_t'(held_q[k]) + line_t'(data_in[15-k]);
+      else folded[k] = line_t'(data_in[k]);
     end
   end
 
   // First butterfly, 16-point lines only
   stage_t [BeatElems-1:0] level1_q;
-  line_t  [BeatElems-1:0] odd_line_d_q;
+  line_t  [BeatElems-1:0] odd_line_q;
 
   always_ff @(posedge clk) begin
     for (int k = 0; k < 8; k++) begin
@@ -78,7 +92,7 @@ module tpz_rdo_fwd
         level1_q[8+k] <= stage_t'(folded[8+k]);
       end
     end
-    odd_line_d_q <= odd_folded;
+    if (beat_in.valid && wide && beat_in.index[0]) odd_line_q <= odd_folded;
   end
 
   // Second butterfly on each 8-point half; the 16-point odd half passes
@@ -98,99 +112,200 @@ module tpz_rdo_fwd
     end
   end
 
-  // Constant products in the same cycle
-  prod_t [1:0][7:0][3:0] prod8;
-  prod_t [7:0][7:0] prod16;
-  prod_t [15:0][15:0] prod32;
-  for (genvar half = 0; half < 2; half++) begin : g_prod8
-    for (genvar k = 0; k < 4; k++) begin : g_out
-      for (genvar j = 0; j < 4; j++) begin : g_term
-        localparam int EvenCoef = dct_coef(2, k, j);
-        localparam int OddCoef = dct_coef(3, 2 * k + 1, j);
-        always_comb begin
-          prod8[half][2*k][j]   = prod_t'(level2[8*half+j]) * prod_t'(EvenCoef);
-          prod8[half][2*k+1][j] = prod_t'(level2[8*half+4+j]) * prod_t'(OddCoef);
+  // 8-point units: the 4-point core by butterflies, the odd half by products
+  core_t [1:0][1:0] core_sum;
+  core_t [1:0][1:0] core_diff;
+  logic [1:0][1:0][1:0][CoreW+6:0] core_product;
+  logic [1:0][3:0][3:0][StageW+6:0] product8;
+  sum_t [1:0][3:0][3:0] term8;
+  sum_t [1:0][7:0] sum8_q;
+
+  for (genvar half = 0; half < 2; half++) begin : g_unit8
+    for (genvar j = 0; j < 2; j++) begin : g_core
+      assign core_sum[half][j]  = core_t'(level2[8*half+j]) + core_t'(level2[8*half+3-j]);
+      assign core_diff[half][j] = core_t'(level2[8*half+j]) - core_t'(level2[8*half+3-j]);
+      tpz_rdo_odd_products #(
+          .Points(4),
+          .InW   (CoreW)
+      ) u_core (
+          .value  (core_diff[half][j]),
+          .product(core_product[half][j])
+      );
+    end
+    for (genvar j = 0; j < 4; j++) begin : g_odd
+      tpz_rdo_odd_products #(
+          .Points(8),
+          .InW   (StageW)
+      ) u_odd (
+          .value  (level2[8*half+4+j]),
+          .product(product8[half][j])
+      );
+    end
+  end
+
+  always_comb begin
+    for (int half = 0; half < 2; half++) begin
+      for (int k = 0; k < 4; k++) begin
+        for (int j = 0; j < 4; j++) begin
+          term8[half][k][j] = signed_term(
+            sum_t'(signed'(product8[half][j][dct_odd_index(
+              3, 2*k+1, j
+            )])),
+            dct_negative(
+              3, 2 * k + 1, j)
+          );
         end
       end
     end
   end
 
-  for (genvar k = 0; k < 8; k++) begin : g_prod16
-    for (genvar j = 0; j < 8; j++) begin : g_term
-      localparam int OddCoef = dct_coef(4, 2 * k + 1, j);
-      always_comb begin
-        prod16[k][j] = prod_t'(level2[8+j]) * prod_t'(OddCoef);
-      end
-    end
-  end
-
-  for (genvar m = 0; m < 16; m++) begin : g_prod32
-    for (genvar k = 0; k < 16; k++) begin : g_term
-      localparam int OddCoef = dct_coef(5, 2 * m + 1, k);
-      always_comb begin
-        prod32[m][k] = prod_t'(odd_line_d_q[k]) * prod_t'(OddCoef);
-      end
-    end
-  end
-
-  // Partial sums of four products
-  sum_t [ 1:0][7:0] sum8_q;
-  sum_t [ 7:0][1:0] sum16_q;
-  sum_t [15:0][3:0] sum32_q;
-
   always_ff @(posedge clk) begin
     for (int half = 0; half < 2; half++) begin
-      for (int m = 0; m < 8; m++) begin
-        sum8_q[half][m] <= sum_t'(prod8[half][m][0]) + sum_t'(prod8[half][m][1])
-            + sum_t'(prod8[half][m][2]) + sum_t'(prod8[half][m][3]);
-      end
-    end
-    for (int k = 0; k < 8; k++) begin
-      for (int part = 0; part < 2; part++) begin
-        sum16_q[k][part] <= sum_t'(prod16[k][4*part]) + sum_t'(prod16[k][4*part+1])
-            + sum_t'(prod16[k][4*part+2]) + sum_t'(prod16[k][4*part+3]);
-      end
-    end
-    for (int m = 0; m < 16; m++) begin
-      for (int part = 0; part < 4; part++) begin
-        sum32_q[m][part] <= sum_t'(prod32[m][4*part]) + sum_t'(prod32[m][4*part+1])
-            + sum_t'(prod32[m][4*part+2]) + sum_t'(prod32[m][4*part+3]);
+      sum8_q[half][0] <= (sum_t'(core_sum[half][0]) + sum_t'(core_sum[half][1])) <<< 6;
+      sum8_q[half][4] <= (sum_t'(core_sum[half][0]) - sum_t'(core_sum[half][1])) <<< 6;
+      sum8_q[half][2] <= sum_t'(signed'(core_product[half][0][0]))
+          + sum_t'(signed'(core_product[half][1][1]));
+      sum8_q[half][6] <= sum_t'(signed'(core_product[half][0][1]))
+          - sum_t'(signed'(core_product[half][1][0]));
+      for (int k = 0; k < 4; k++) begin
+        sum8_q[half][2*k+1] <= (term8[half][k][0] + term8[half][k][1])
+            + (term8[half][k][2] + term8[half][k][3]);
       end
     end
   end
 
-  // Totals, rounding and shift
+  // 16-point odd half, in two partial sums of four
+  logic [7:0][7:0][StageW+6:0] product16;
+  sum_t [7:0][7:0] term16;
+  sum_t [7:0][1:0] sum16_q;
+
+  for (genvar j = 0; j < 8; j++) begin : g_odd16
+    tpz_rdo_odd_products #(
+        .Points(16),
+        .InW   (StageW)
+    ) u_odd (
+        .value  (level2[8+j]),
+        .product(product16[j])
+    );
+  end
+
+  always_comb begin
+    for (int k = 0; k < 8; k++) begin
+      for (int j = 0; j < 8; j++) begin
+        term16[k][j] = signed_term(sum_t'(signed'(product16[j][dct_odd_index(4, 2*k+1, j)])),
+                                   dct_negative(4, 2 * k + 1, j));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < 8; k++) begin
+      for (int part = 0; part < 2; part++) begin
+        sum16_q[k][part] <= (term16[k][4*part] + term16[k][4*part+1])
+            + (term16[k][4*part+2] + term16[k][4*part+3]);
+      end
+    end
+  end
+
+  // 32-point odd half: slot s gives coefficient 2s + 1 in the cycle after the
+  // line is folded and coefficient 2s + 17 in the cycle after that
+  logic [BeatElems-1:0][BeatElems-1:0][LineW+6:0] product32;
+  logic upper_group;
+  logic upper_group_q;
+  sum_t [OddSlots-1:0][BeatElems-1:0] term32;
+  sum_t [OddSlots-1:0][3:0] sum32_q;
+
+  for (genvar k = 0; k < BeatElems; k++) begin : g_odd32
+    tpz_rdo_odd_products #(
+        .Points(32),
+        .InW   (LineW)
+    ) u_odd (
+        .value  (odd_line_q[k]),
+        .product(product32[k])
+    );
+  end
+
+  assign upper_group = !(tag_q[0].valid && tag_q[0].log2_size == 3'd5 && tag_q[0].index[0]);
+
+  always_comb begin
+    for (int slot = 0; slot < OddSlots; slot++) begin
+      for (int k = 0; k < BeatElems; k++) begin
+        if (upper_group) begin
+          term32[slot][k] = signed_term(
+            sum_t'(signed'(product32[k][dct_odd_index(
+              5, 2*slot+17, k
+            )])),
+            dct_negative(
+              5, 2 * slot + 17, k)
+          );
+        end else begin
+          term32[slot][k] = signed_term(
+            sum_t'(signed'(product32[k][dct_odd_index(
+              5, 2*slot+1, k
+            )])),
+            dct_negative(
+              5, 2 * slot + 1, k)
+          );
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int slot = 0; slot < OddSlots; slot++) begin
+      for (int part = 0; part < 4; part++) begin
+        sum32_q[slot][part] <= (term32[slot][4*part] + term32[slot][4*part+1])
+            + (term32[slot][4*part+2] + term32[slot][4*part+3]);
+      end
+    end
+    upper_group_q <= upper_group;
+  end
+
+  // Totals, rounding and shift. The ones owed for inverted products join the
+  // rounding offset.
   logic [3:0] shift;
   sum_t rounding;
+  logic [3:0] odd_shift;
+  sum_t odd_rounding;
+  logic odd_bit_depth_10;
 
   always_comb begin
     if (ColumnPass) shift = 4'(tag_q[1].log2_size) + 4'd6;
     else shift = 4'(tag_q[1].log2_size) - 4'd1 + (tag_q[1].bit_depth_10 ? 4'd2 : 4'd0);
     rounding = sum_t'(1) <<< (shift - 4'd1);
+    odd_bit_depth_10 = upper_group_q ? tag_q[2].bit_depth_10 : tag_q[1].bit_depth_10;
+    if (ColumnPass) odd_shift = 4'd11;
+    else odd_shift = odd_bit_depth_10 ? 4'd6 : 4'd4;
+    odd_rounding = sum_t'(1) <<< (odd_shift - 4'd1);
   end
 
   coef_t [BeatElems-1:0] out_q;
-  coef_t [BeatElems-1:0] odd_out_q;
-  coef_t [BeatElems-1:0] odd_hold_q;
+  coef_t [ OddSlots-1:0] odd_out_q;
+  coef_t [ OddSlots-1:0] odd_lower_q;
 
   always_ff @(posedge clk) begin
     for (int m = 0; m < 8; m++) begin
       case (tag_q[1].log2_size)
         3'd3: begin
-          out_q[m]   <= coef_t'((sum8_q[0][m] + rounding) >>> shift);
-          out_q[8+m] <= coef_t'((sum8_q[1][m] + rounding) >>> shift);
+          out_q[m]   <= coef_t'((sum8_q[0][m] + rounding + sum_t'(unit8_negatives(m))) >>> shift);
+          out_q[8+m] <= coef_t'((sum8_q[1][m] + rounding + sum_t'(unit8_negatives(m))) >>> shift);
         end
         default: begin
-          out_q[2*m]   <= coef_t'((sum8_q[0][m] + rounding) >>> shift);
-          out_q[2*m+1] <= coef_t'((sum16_q[m][0] + sum16_q[m][1] + rounding) >>> shift);
+          out_q[2*m] <= coef_t'((sum8_q[0][m] + rounding + sum_t'(unit8_negatives(m))) >>> shift);
+          out_q[2*m+1] <= coef_t'((sum16_q[m][0] + sum16_q[m][1] + rounding + sum_t'(row_negatives(
+              4, 2 * m + 1
+          ))) >>> shift);
         end
       endcase
     end
-    for (int m = 0; m < 16; m++) begin
-      odd_out_q[m] <= coef_t'((sum32_q[m][0] + sum32_q[m][1] + sum32_q[m][2] + sum32_q[m][3]
-                               + rounding) >>> shift);
+    for (int slot = 0; slot < OddSlots; slot++) begin
+      odd_out_q[slot] <= coef_t'(((sum32_q[slot][0] + sum32_q[slot][1])
+                                  + (sum32_q[slot][2] + sum32_q[slot][3])
+                                  + odd_rounding + sum_t'(upper_group_q
+                                      ? row_negatives(5, 2 * slot + 17) :
+          row_negatives(5, 2 * slot + 1))) >>> odd_shift);
     end
-    odd_hold_q <= odd_out_q;
+    odd_lower_q <= odd_out_q;
   end
 
   // A 32-point line leaves one cycle later than the others, odd half second
@@ -201,6 +316,6 @@ module tpz_rdo_fwd
     beat_out = late ? tag_q[TagStages-1] : tag_q[FwdLatency-1];
     if (!late && tag_q[FwdLatency-1].log2_size == 3'd5) beat_out.valid = 1'b0;
   end
-  assign data_out = (late && tag_q[TagStages-1].index[0]) ? odd_hold_q : out_q;
+  assign data_out = (late && tag_q[TagStages-1].index[0]) ? {odd_out_q, odd_lower_q} : out_q;
 
 endmodule

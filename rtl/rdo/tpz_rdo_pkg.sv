@@ -212,6 +212,21 @@ package tpz_rdo_pkg;
     return dct_magnitude(128 - angle);
   endfunction
 
+  // Entry (u, k) of an odd row u as the index of its magnitude among the
+  // products of tpz_rdo_odd_products, and its sign
+  function automatic int dct_odd_index(input int size_log2, input int u, input int k);
+    int angle;
+    angle = ((u << (5 - size_log2)) * (2 * k + 1)) % 128;
+    if (angle >= 96) angle = 128 - angle;
+    else if (angle >= 64) angle = angle - 64;
+    else if (angle >= 32) angle = 64 - angle;
+    return (angle >> (5 - size_log2)) / 2;
+  endfunction
+
+  function automatic bit dct_negative(input int size_log2, input int u, input int k);
+    return dct_coef(size_log2, u, k) < 0;
+  endfunction
+
   // Entry (u, k) of the 4x4 DST matrix
   function automatic int dst_coef(input int u, input int k);
     case (4 * u + k)

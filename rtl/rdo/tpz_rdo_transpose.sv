@@ -1,8 +1,10 @@
-// Turns beats of rows into beats of columns, or back, through sixteen banks.
-// Element (a, c) of a block sits in a bank chosen so that a row beat and a column
-// beat each touch every bank once. Background blocks fill a ring of entries in
-// order and are read out in order when the lane lets them, while a chain block
-// has a ring of its own and is read out from the cycle its last beat is in.
+// Turns beats of rows into beats of columns, or back, through sixteen banks of
+// 64-bit words. A word holds four neighbours of one written line, so a written
+// beat fills four words in four banks and a read beat takes one element from
+// each of sixteen words (two from each of eight in an 8x8 block), all in
+// different banks. Background blocks fill a ring of words in order and are read
+// out in order when the lane lets them, while a chain block has a ring of its
+// own and is read out from the cycle its last beat is in.
 module tpz_rdo_transpose
   import tpz_pkg::*;
   import tpz_rdo_pkg::*;
@@ -32,83 +34,119 @@ module tpz_rdo_transpose
 );
 
   localparam int unsigned Banks = BeatElems;
+  localparam int unsigned WordElems = 4;
+  localparam int unsigned BeatWords = BeatElems / WordElems;
+  localparam int unsigned WordW = WordElems * CoefW;
+  localparam int unsigned BgWords = TurnBgEntries / WordElems;
+  localparam int unsigned BankWords = TurnDepth / WordElems;
+  localparam int unsigned WordAddrW = $clog2(BankWords);
+  // A bank needs 64 words, but the wrappers keep arrays of up to 4,096 bits in
+  // flops, so we ask for twice that and leave the upper half unused to get a macro.
+  localparam int unsigned BankDepth = 2 * BankWords;
+  localparam int unsigned BankAddrW = $clog2(BankDepth);
   localparam int unsigned BlockW = $clog2(TurnBlocks + 1);
   localparam int unsigned QueueW = $clog2(TurnBlocks);
 
+  typedef logic [WordElems-1:0][CoefW-1:0] word_t;
+
   typedef struct packed {
     logic [3:0] bank;
-    logic [5:0] addr;
+    logic [3:0] addr;
   } place_t;
 
-  // Bank and address in the block of element e of beat b, a row beat or a column beat
-  function automatic place_t element_place(
-      input logic [2:0] log2_size, input logic [BeatIdxW-1:0] beat, input int e, input logic rows);
-    logic [4:0] a;
-    logic [4:0] c;
-    logic [4:0] along;
-    logic [4:0] across;
+  typedef struct packed {
+    logic [3:0] bank;
+    logic [3:0] addr;
+    logic [1:0] sub;
+  } element_t;
+
+  // Bank and word of the block that word j of a written beat goes to. A word
+  // holds four neighbours of one written line. Line l, word column g sits in bank
+  // {g, l[2:0]} of an 8x8 block and in bank (l + 4g) mod 16 of a larger one, so
+  // a written beat and a read beat each touch a bank at most once.
+  function automatic place_t word_place(input logic [2:0] log2_size,
+                                        input logic [BeatIdxW-1:0] beat, input logic [1:0] column);
     place_t spot;
     case (log2_size)
       3'd3: begin
-        along  = 5'({beat[1:0], 1'b0}) + 5'(e / 8);
-        across = 5'(e % 8);
+        spot.bank = {column[0], beat[1:0], column[1]};
+        spot.addr = '0;
       end
       3'd4: begin
-        along  = 5'(beat[3:0]);
-        across = 5'(e);
+        spot.bank = beat[3:0] + {column, 2'b0};
+        spot.addr = {2'b0, column};
       end
       default: begin
-        along  = beat[5:1];
-        across = rows ? 5'({e[3:0], beat[0]}) : 5'({beat[0], e[3:0]});
-      end
-    endcase
-    a = rows ? along : across;
-    c = rows ? across : along;
-    case (log2_size)
-      3'd3: begin
-        spot.bank = {a[0], 3'(a[2:0] + c[2:0])};
-        spot.addr = 6'(a[2:1]);
-      end
-      3'd4: begin
-        spot.bank = 4'(a[3:0] + c[3:0]);
-        spot.addr = 6'(a[3:0]);
-      end
-      default: begin
-        spot.bank = 4'(a[3:0] + c[4:1]);
-        spot.addr = {a, c[0]};
+        if (WriteRows) begin
+          spot.bank = beat[4:1] + {column, 2'b0};
+          spot.addr = {beat[5], beat[0], column};
+        end else begin
+          spot.bank = beat[5:2] + {column, 2'b0};
+          spot.addr = {beat[1], beat[0], column};
+        end
       end
     endcase
     return spot;
   endfunction
 
-  // Entry of a block address, from the block's base in its ring
-  function automatic logic [TurnAddrW-1:0] entry(
-      input logic chain, input logic [TurnAddrW-1:0] base, input logic [5:0] addr);
-    logic [TurnAddrW:0] sum;
-    sum = (TurnAddrW + 1)'(base) + (TurnAddrW + 1)'(addr);
-    if (chain) return TurnAddrW'(TurnBgEntries) + TurnAddrW'(sum[5:0]);
-    if (sum >= (TurnAddrW + 1)'(TurnBgEntries)) sum = sum - (TurnAddrW + 1)'(TurnBgEntries);
-    return TurnAddrW'(sum);
+  // Bank, word and position in the word of element e of a read beat
+  function automatic element_t element_place(
+      input logic [2:0] log2_size, input logic [BeatIdxW-1:0] beat, input logic [3:0] line);
+    element_t spot;
+    case (log2_size)
+      3'd3: begin
+        spot.bank = {beat[1], line[2:0]};
+        spot.addr = '0;
+        spot.sub  = {beat[0], line[3]};
+      end
+      3'd4: begin
+        spot.bank = line + {beat[3:2], 2'b0};
+        spot.addr = {2'b0, beat[3:2]};
+        spot.sub  = beat[1:0];
+      end
+      default: begin
+        if (WriteRows) begin
+          spot.bank = line + {beat[5:4], 2'b0};
+          spot.addr = {beat[0], beat[1], beat[5:4]};
+          spot.sub  = beat[3:2];
+        end else begin
+          spot.bank = line + {beat[4:3], 2'b0};
+          spot.addr = {beat[0], beat[5], beat[4:3]};
+          spot.sub  = beat[2:1];
+        end
+      end
+    endcase
+    return spot;
+  endfunction
+
+  // Bank word of a block word, from the block's base in its ring
+  function automatic logic [BankAddrW-1:0] entry(
+      input logic chain, input logic [WordAddrW-1:0] base, input logic [3:0] addr);
+    logic [WordAddrW:0] sum;
+    sum = (WordAddrW + 1)'(base) + (WordAddrW + 1)'(addr);
+    if (chain) return BankAddrW'(BgWords) + BankAddrW'(sum[3:0]);
+    if (sum >= (WordAddrW + 1)'(BgWords)) sum = sum - (WordAddrW + 1)'(BgWords);
+    return BankAddrW'(sum);
   endfunction
 
   // Base of the next block in a ring
-  function automatic logic [TurnAddrW-1:0] advance(
-      input logic chain, input logic [TurnAddrW-1:0] base, input logic [2:0] log2_size);
-    logic [TurnAddrW:0] sum;
-    sum = (TurnAddrW + 1)'(base) + (TurnAddrW + 1)'(block_beats(log2_size));
-    if (chain) return TurnAddrW'(sum[5:0]);
-    if (sum >= (TurnAddrW + 1)'(TurnBgEntries)) sum = sum - (TurnAddrW + 1)'(TurnBgEntries);
-    return TurnAddrW'(sum);
+  function automatic logic [WordAddrW-1:0] advance(
+      input logic chain, input logic [WordAddrW-1:0] base, input logic [2:0] log2_size);
+    logic [WordAddrW:0] sum;
+    sum = (WordAddrW + 1)'(base) + (WordAddrW + 1)'(block_beats(log2_size) >> 2);
+    if (chain) return WordAddrW'(sum[3:0]);
+    if (sum >= (WordAddrW + 1)'(BgWords)) sum = sum - (WordAddrW + 1)'(BgWords);
+    return WordAddrW'(sum);
   endfunction
 
   // Write side
   logic in_chain;
-  logic [TurnAddrW-1:0] bg_write_base;
-  logic [TurnAddrW-1:0] chain_write_base;
-  place_t [Banks-1:0] write_place;
+  logic [WordAddrW-1:0] bg_write_base;
+  logic [WordAddrW-1:0] chain_write_base;
+  place_t [BeatWords-1:0] write_place;
   logic [Banks-1:0] bank_wr_en;
-  logic [Banks-1:0][TurnAddrW-1:0] bank_wr_addr;
-  coef_t [Banks-1:0] bank_wr_data;
+  logic [Banks-1:0][BankAddrW-1:0] bank_wr_addr;
+  word_t [Banks-1:0] bank_wr_data;
 
   assign in_chain = beat_in.ctx[CtxW-1];
 
@@ -123,19 +161,19 @@ module tpz_rdo_transpose
   end
 
   always_comb begin
-    for (int e = 0; e < BeatElems; e++) begin
-      write_place[e] = element_place(beat_in.log2_size, beat_in.index, e, WriteRows);
+    for (int j = 0; j < BeatWords; j++) begin
+      write_place[j] = word_place(beat_in.log2_size, beat_in.index, 2'(j));
     end
     for (int k = 0; k < Banks; k++) begin
       bank_wr_en[k]   = 1'b0;
       bank_wr_addr[k] = '0;
       bank_wr_data[k] = '0;
-      for (int e = 0; e < BeatElems; e++) begin
-        if (write_place[e].bank == 4'(k)) begin
+      for (int j = 0; j < BeatWords; j++) begin
+        if (write_place[j].bank == 4'(k)) begin
           bank_wr_en[k] = beat_in.valid;
           bank_wr_addr[k] =
-              entry(in_chain, in_chain ? chain_write_base : bg_write_base, write_place[e].addr);
-          bank_wr_data[k] = data_in[e];
+              entry(in_chain, in_chain ? chain_write_base : bg_write_base, write_place[j].addr);
+          bank_wr_data[k] = data_in[WordElems*j+:WordElems];
         end
       end
     end
@@ -169,7 +207,7 @@ module tpz_rdo_transpose
   logic chain_start;
   logic chain_reading;
   beat_t chain_tag;
-  logic [TurnAddrW-1:0] chain_read_base;
+  logic [WordAddrW-1:0] chain_read_base;
 
   always_comb begin
     chain_start = beat_in.valid && in_chain && beat_in.last;
@@ -182,7 +220,7 @@ module tpz_rdo_transpose
   // Background read
   logic bg_reading;
   beat_t bg_tag;
-  logic [TurnAddrW-1:0] bg_read_base;
+  logic [WordAddrW-1:0] bg_read_base;
   beat_t head_tag;
 
   assign head_tag = bg_queue[queue_head];
@@ -196,7 +234,7 @@ module tpz_rdo_transpose
   logic now_reading;
   logic now_chain;
   beat_t now_tag;
-  logic [TurnAddrW-1:0] now_base;
+  logic [WordAddrW-1:0] now_base;
   logic [BeatIdxW-1:0] now_last;
 
   always_comb begin
@@ -279,13 +317,13 @@ module tpz_rdo_transpose
   end
 
   // Banks
-  place_t [Banks-1:0] read_place;
-  logic [Banks-1:0][TurnAddrW-1:0] bank_rd_addr;
-  coef_t [Banks-1:0] bank_rd_data;
+  element_t [BeatElems-1:0] read_place;
+  logic [Banks-1:0][BankAddrW-1:0] bank_rd_addr;
+  word_t [Banks-1:0] bank_rd_data;
 
   always_comb begin
     for (int e = 0; e < BeatElems; e++) begin
-      read_place[e] = element_place(now_tag.log2_size, now_tag.index, e, !WriteRows);
+      read_place[e] = element_place(now_tag.log2_size, now_tag.index, 4'(e));
     end
     for (int k = 0; k < Banks; k++) begin
       bank_rd_addr[k] = '0;
@@ -299,8 +337,8 @@ module tpz_rdo_transpose
 
   for (genvar k = 0; k < Banks; k++) begin : g_bank
     tpz_ram_1r1w #(
-        .Depth(TurnDepth),
-        .Width(CoefW)
+        .Depth(BankDepth),
+        .Width(WordW)
     ) u_bank (
         .clk    (clk),
         .wr_en  (bank_wr_en[k]),
@@ -315,7 +353,7 @@ module tpz_rdo_transpose
   // The banks return the old word for an address written in the same cycle, so
   // a chain read of the beat being written takes it from the write side instead
   logic  [Banks-1:0] forward_q;
-  coef_t [Banks-1:0] forward_data_q;
+  word_t [Banks-1:0] forward_data_q;
 
   always_ff @(posedge clk) begin
     for (int k = 0; k < Banks; k++) begin
@@ -324,24 +362,38 @@ module tpz_rdo_transpose
     end
   end
 
-  // Lane order of the read beat
+  // Lane order of the read beat. Every element of a beat takes the same place
+  // in its word, except in an 8x8 block, where elements e and e + 8 share a word.
   beat_t read_tag_q;
-  place_t [Banks-1:0] read_place_q;
-  coef_t [Banks-1:0] bank_data;
+  logic [BeatElems-1:0][3:0] read_bank_q;
+  logic [1:0] read_sub_q;
+  logic [1:0] pair_sub_q;
+  logic narrow_q;
+  word_t [Banks-1:0] bank_word;
+  coef_t [Banks-1:0] bank_elem;
+  coef_t [Banks-1:0] pair_elem;
 
   always_ff @(posedge clk) begin
     if (!rst_n) read_tag_q <= '0;
     else read_tag_q <= now_tag;
-    read_place_q <= read_place;
+    for (int e = 0; e < BeatElems; e++) read_bank_q[e] <= read_place[e].bank;
+    read_sub_q <= read_place[0].sub;
+    pair_sub_q <= read_place[8].sub;
+    narrow_q   <= now_tag.log2_size == 3'd3;
   end
 
   assign beat_out = read_tag_q;
 
   always_comb begin
     for (int k = 0; k < Banks; k++) begin
-      bank_data[k] = forward_q[k] ? forward_data_q[k] : bank_rd_data[k];
+      bank_word[k] = forward_q[k] ? forward_data_q[k] : bank_rd_data[k];
+      bank_elem[k] = bank_word[k][read_sub_q];
+      pair_elem[k] = bank_word[k][pair_sub_q];
     end
-    for (int e = 0; e < BeatElems; e++) data_out[e] = bank_data[read_place_q[e].bank];
+    for (int e = 0; e < BeatElems; e++) begin
+      if (narrow_q && e >= 8) data_out[e] = pair_elem[read_bank_q[e]];
+      else data_out[e] = bank_elem[read_bank_q[e]];
+    end
   end
 
 endmodule

@@ -126,18 +126,30 @@ module tpz_rdo_pred
         && bend_above < limit && bend_left < limit;
   end
 
+  // Strong smoothing as a ramp from one end, (i * a + (64 - i) * b) = 64 * b + i * (a - b),
+  // which takes one product per sample instead of two
+  localparam int unsigned RampW = SampleW + 8;
+
+  logic signed [RampW-1:0] ramp_low;
+  logic signed [RampW-1:0] ramp_high;
+
+  assign ramp_low  = RampW'(refs_in[64]) - RampW'(refs_in[0]);
+  assign ramp_high = RampW'(refs_in[128]) - RampW'(refs_in[64]);
+
   always_comb begin
+    logic signed [RampW-1:0] ramp;
+    ramp = '0;
     refs_smooth[0] = refs_in[0];
     refs_smooth[MaxRefs-1] = refs_in[MaxRefs-1];
     for (int i = 1; i < MaxRefs - 1; i++) begin
       if (strong_smooth && i == 64) begin
         refs_smooth[i] = refs_in[i];
       end else if (strong_smooth && i < 64) begin
-        refs_smooth[i] = SampleW'((17'(i) * 17'(refs_in[64]) + 17'(64 - i) * 17'(refs_in[0])
-                                      + 17'd32) >> 6);
+        ramp = (RampW'(i) * ramp_low + RampW'(32)) >>> 6;
+        refs_smooth[i] = SampleW'(RampW'(refs_in[0]) + ramp);
       end else if (strong_smooth && i > 64) begin
-        refs_smooth[i] = SampleW'((17'(128 - i) * 17'(refs_in[64])
-                                      + 17'(i - 64) * 17'(refs_in[128]) + 17'd32) >> 6);
+        ramp = (RampW'(i - 64) * ramp_high + RampW'(32)) >>> 6;
+        refs_smooth[i] = SampleW'(RampW'(refs_in[64]) + ramp);
       end else if (smooth && 8'(i) < last_ref) begin
         refs_smooth[i] = SampleW'((12'(refs_in[i-1]) + {1'b0, refs_in[i], 1'b0}
                                       + 12'(refs_in[i+1]) + 12'd2) >> 2);
@@ -255,29 +267,53 @@ module tpz_rdo_pred
   // Angular reference of the mode, ext[i + ExtLow] = ref[i] for i = -32 .. 65
   logic vertical;
   sample_t [ExtLen-1:0] ext;
+  sample_t [ExtLow-1:0] ext_projected;
   sample_t dc;
 
   assign vertical = setup_q[0].mode >= 6'd18;
   assign dc = SampleW'(dc_sum >> (setup_q[0].log2_size + 3'd1));
 
   always_comb begin
-    logic signed [13:0] inverse;
-    logic signed [20:0] product;
-    logic [12:0] side;
-    inverse = inv_angle(setup_q[0].mode);
-    for (int i = -int'(ExtLow); i < int'(ExtLen) - int'(ExtLow); i++) begin
-      product = 21'(i) * 21'(inverse) + 21'sd128;
-      side = 13'(product >>> 8);
-      if (side > 13'd64) side = 13'd64;
-      if (side == 13'd0) side = 13'd1;
-      if (i == 0) begin
-        ext[i+ExtLow] = corner_q;
-      end else if (i > 0) begin
-        ext[i+ExtLow] = (i <= 64) ? (vertical ? above_q[i-1] : left_q[i-1]) : '0;
-      end else begin
-        ext[i+ExtLow] = vertical ? left_q[side-13'd1] : above_q[side-13'd1];
-      end
+    ext[ExtLow-1:0] = ext_projected;
+    ext[ExtLow] = corner_q;
+    for (int i = 1; i < int'(ExtLen) - int'(ExtLow); i++) begin
+      ext[i+ExtLow] = (i <= 64) ? (vertical ? above_q[i-1] : left_q[i-1]) : '0;
     end
+  end
+
+  // Below zero the reference is projected from the other line by invAngle.
+  // There are eight invAngle values, so each position picks one of eight fixed
+  // samples rather than computing an index into the line.
+  function automatic int projected_side(input int i, input int inverse);
+    int side;
+    side = (i * inverse + 128) >>> 8;
+    if (side > 64) side = 64;
+    if (side == 0) side = 1;
+    return side;
+  endfunction
+
+  logic [2:0] inverse_class;
+
+  always_comb begin
+    if (setup_q[0].mode >= 6'd11 && setup_q[0].mode <= 6'd17) begin
+      inverse_class = 3'(setup_q[0].mode - 6'd11);
+    end else if (setup_q[0].mode >= 6'd19 && setup_q[0].mode <= 6'd25) begin
+      inverse_class = 3'(6'd25 - setup_q[0].mode);
+    end else begin
+      inverse_class = 3'd7;
+    end
+  end
+
+  for (genvar i = 1; i <= ExtLow; i++) begin : g_projected
+    sample_t [7:0] from_left;
+    sample_t [7:0] from_above;
+    for (genvar c = 0; c < 8; c++) begin : g_class
+      localparam int Side = projected_side(-i, int'(inv_angle(6'(11 + c))));
+      assign from_left[c]  = left_q[Side-1];
+      assign from_above[c] = above_q[Side-1];
+    end
+    assign ext_projected[ExtLow-i] =
+        vertical ? from_left[inverse_class] : from_above[inverse_class];
   end
 
   // Generators
@@ -545,24 +581,24 @@ module tpz_rdo_pred
 
   always_comb begin
     for (int e = 0; e < BeatElems; e++) begin
-      logic [WideW-1:0] size;
       logic [WideW-1:0] sum;
+      logic [WideW-1:0] planar_sum;
       logic [WideW-1:0] three_dc;
       logic signed [WideW-1:0] edge_value;
       logic signed [SampleW+1:0] delta;
-      size = WideW'(1) << job_q.log2_size;
       sum = '0;
+      planar_sum = '0;
       delta = '0;
       edge_value = '0;
       three_dc = WideW'(job_q.dc) + WideW'({job_q.dc, 1'b0});
       pred[e] = job_q.dc;
       case (job_q.kind)
         KindPlanar: begin
-          sum = (size - WideW'(1) - WideW'(x_q[e])) * WideW'(left_q2[e])
-              + (WideW'(x_q[e]) + WideW'(1)) * WideW'(job_q.above_end)
-              + (size - WideW'(1) - WideW'(y_q[e])) * WideW'(above_q2[e])
-              + (WideW'(y_q[e]) + WideW'(1)) * WideW'(job_q.left_end) + size;
-          pred[e] = SampleW'(sum >> (job_q.log2_size + 3'd1));
+          planar_sum = ((WideW'(left_q2[e]) + WideW'(above_q2[e]) + WideW'(1))
+                        << job_q.log2_size)
+              + WideW'(6'(x_q[e]) + 6'd1) * (WideW'(job_q.above_end) - WideW'(left_q2[e]))
+              + WideW'(6'(y_q[e]) + 6'd1) * (WideW'(job_q.left_end) - WideW'(above_q2[e]));
+          pred[e] = SampleW'(planar_sum >> (job_q.log2_size + 3'd1));
         end
         KindDc: begin
           if (job_q.dc_filter && x_q[e] == '0 && y_q[e] == '0) begin

@@ -78,38 +78,34 @@ module tpz_rdo_fwd
     end
   end
 
-  // First butterfly, 16-point lines only
-  stage_t [BeatElems-1:0] level1_q;
-  line_t  [BeatElems-1:0] odd_line_q;
-
-  always_ff @(posedge clk) begin
-    for (int k = 0; k < 8; k++) begin
-      if (beat_in.log2_size >= 3'd4) begin
-        level1_q[k]   <= stage_t'(folded[k]) + stage_t'(folded[15-k]);
-        level1_q[8+k] <= stage_t'(folded[k]) - stage_t'(folded[15-k]);
-      end else begin
-        level1_q[k]   <= stage_t'(folded[k]);
-        level1_q[8+k] <= stage_t'(folded[8+k]);
-      end
-    end
-    if (beat_in.valid && wide && beat_in.index[0]) odd_line_q <= odd_folded;
-  end
-
-  // Second butterfly on each 8-point half; the 16-point odd half passes
-  stage_t [BeatElems-1:0] level2;
+  // Both butterflies in the input cycle, so that the products and their sums
+  // have the next cycle to themselves. A 16-point line takes the first level on
+  // the whole line and the second on its even half, and an 8x8 beat takes one
+  // level on each of its two lines. The 16-point odd half passes to the products.
+  stage_t [7:0] level1;
+  stage_t [BeatElems-1:0] level2_q;
+  line_t [BeatElems-1:0] odd_line_q;
 
   always_comb begin
+    for (int k = 0; k < 8; k++) level1[k] = stage_t'(folded[k]) + stage_t'(folded[15-k]);
+  end
+
+  always_ff @(posedge clk) begin
     for (int k = 0; k < 4; k++) begin
-      level2[k]   = level1_q[k] + level1_q[7-k];
-      level2[4+k] = level1_q[k] - level1_q[7-k];
-      if (tag_q[0].log2_size >= 3'd4) begin
-        level2[8+k]  = level1_q[8+k];
-        level2[12+k] = level1_q[12+k];
+      if (beat_in.log2_size >= 3'd4) begin
+        level2_q[k]   <= stage_t'(level1[k]) + stage_t'(level1[7-k]);
+        level2_q[4+k] <= stage_t'(level1[k]) - stage_t'(level1[7-k]);
       end else begin
-        level2[8+k]  = level1_q[8+k] + level1_q[15-k];
-        level2[12+k] = level1_q[8+k] - level1_q[15-k];
+        level2_q[k]   <= stage_t'(folded[k]) + stage_t'(folded[7-k]);
+        level2_q[4+k] <= stage_t'(folded[k]) - stage_t'(folded[7-k]);
       end
     end
+    for (int k = 0; k < 8; k++) begin
+      if (beat_in.log2_size >= 3'd4) level2_q[8+k] <= stage_t'(folded[k]) - stage_t'(folded[15-k]);
+      else if (k < 4) level2_q[8+k] <= stage_t'(folded[8+k]) + stage_t'(folded[15-k]);
+      else level2_q[8+k] <= stage_t'(folded[4+k]) - stage_t'(folded[19-k]);
+    end
+    if (beat_in.valid && wide && beat_in.index[0]) odd_line_q <= odd_folded;
   end
 
   // 8-point units: the 4-point core by butterflies, the odd half by products
@@ -122,8 +118,8 @@ module tpz_rdo_fwd
 
   for (genvar half = 0; half < 2; half++) begin : g_unit8
     for (genvar j = 0; j < 2; j++) begin : g_core
-      assign core_sum[half][j]  = core_t'(level2[8*half+j]) + core_t'(level2[8*half+3-j]);
-      assign core_diff[half][j] = core_t'(level2[8*half+j]) - core_t'(level2[8*half+3-j]);
+      assign core_sum[half][j]  = core_t'(level2_q[8*half+j]) + core_t'(level2_q[8*half+3-j]);
+      assign core_diff[half][j] = core_t'(level2_q[8*half+j]) - core_t'(level2_q[8*half+3-j]);
       tpz_rdo_odd_products #(
           .Points(4),
           .InW   (CoreW)
@@ -137,7 +133,7 @@ module tpz_rdo_fwd
           .Points(8),
           .InW   (StageW)
       ) u_odd (
-          .value  (level2[8*half+4+j]),
+          .value  (level2_q[8*half+4+j]),
           .product(product8[half][j])
       );
     end
@@ -184,7 +180,7 @@ module tpz_rdo_fwd
         .Points(16),
         .InW   (StageW)
     ) u_odd (
-        .value  (level2[8+j]),
+        .value  (level2_q[8+j]),
         .product(product16[j])
     );
   end

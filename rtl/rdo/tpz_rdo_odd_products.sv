@@ -101,7 +101,7 @@ module tpz_rdo_odd_products
         assign product[i] = (x1 <<< 6) + (x9 <<< 1);
       end
       83: begin : g_83
-        assign product[i] = (x9 <<< 3) + x11;
+        assign product[i] = (x5 <<< 4) + x3;
       end
       85: begin : g_85
         assign product[i] = (x5 <<< 4) + x5;

@@ -330,6 +330,17 @@ with its own products, so 32x32 coefficients leave the column pass as even rows
 then odd rows of each column. The two beats of a 32-point line must follow each
 other, and they leave each pass one cycle later than a narrower beat would.
 
+The passes reach the 4-point core by butterflies and multiply only in the odd
+halves. Every constant product is a shift and one add on top of the input's
+3x, 5x, 9x and 11x, and a negative matrix entry adds the inverted product, with
+the missing ones added once to the rounding offset. The 32-point odd half has
+one set of sums for eight outputs and uses it in two cycles. The forward pass
+forms odd coefficients 1 to 15 in the cycle after the fold and 17 to 31 in the
+next, which is still in time because the odd half leaves a cycle after the even
+half. The inverse pass sums the first eight odd coefficients of the line in the
+cycle they arrive and the last eight, held, in the next cycle, and adds the two
+before the even half joins them.
+
 A 4x4 block on the block path is one beat and needs no transposer. It takes the
 short path (``tpz_rdo_short``) in place of the four long passes, where one unit
 runs both forward passes in two cycles and another both inverse passes, with
@@ -339,12 +350,21 @@ original go down a seven-stage delay line to the reconstruction, while those of
 longer blocks wait in a RAM until the inverse row pass hands back their
 residual.
 
-The transposers keep element ``(a, c)`` in one of sixteen banks chosen so that
-a row beat and a column beat each touch every bank once: ``{a[0], (a +
-c)[2:0]}`` (8x8), ``(a + c) mod 16`` (16x16) and ``(a + c/2) mod 16`` (32x32).
-A block takes one bank entry per beat, so an 8x8 block needs 4 entries of every
-bank and a 32x32 block 64. Each bank has 256 entries, split into a ring of 192
-for background blocks and a ring of 64 for chain blocks (see below). Background
+The transposers keep a block in sixteen banks of 64-bit words. A word holds
+four neighbouring elements of one written line (a row in the first transposer,
+a column in the second), so a written beat fills four words. Word ``g`` of
+line ``l`` in a written beat goes to bank ``{g, l[2:0]}`` in an 8x8 block and
+to bank ``(l + 4g) mod 16`` in a larger one, where in a 32x32 block ``l`` is
+the line's place among the sixteen lines that one read beat crosses. A written
+beat then touches four banks, and a read beat takes
+one element from each of sixteen words in sixteen banks, or two from each of
+eight words in an 8x8 block. For example, column 5 of a 16x16 block is read
+from word column 1 of all sixteen rows, element 1 of every word. A block takes
+one word of every bank per four beats, so an 8x8 block needs 1 word of every
+bank and a 32x32 block 16. Each bank has 64 words, split into a ring of 48 for
+background blocks and a ring of 16 for chain blocks (see below). Its RAM is 128
+words deep with the upper half unused, because the wrappers keep arrays of up
+to 4,096 bits in flops and a 64-word bank would stay there. Background
 blocks take ring room in order when their prediction starts and give it back
 when their last beat has been read, so up to eight background blocks, at most
 three of them 32x32, can be in a transposer at once. A bank returns the old
@@ -457,9 +477,9 @@ first wait is rare.
 ====================================  =======================  ===================
 Storage per lane                      Size                     Form
 ====================================  =======================  ===================
-transposer banks, two transposers     2 x 16 x 256 x 16 bits   wrappers of 4,096
-                                                               bits, flops in
-                                                               synthesis
+transposer banks, two transposers     2 x 16 x 64 x 64 bits    wrappers of 128
+                                                               words, one macro
+                                                               each
 prediction and original store         384 x 320 bits           wrapper, macros
 4x4 delay line                        7 x 320 bits             flops
 generators and spare register         3 x about 1,700 bits     flops
@@ -1100,7 +1120,7 @@ rmd above line             1r1w 128x320  1      fakeregfile_128x64      5
 rmd original beats         1r1w 96x320   1      fakeregfile_128x64      5
 candidate store            1r1w 682x20   1      fakeregfile_128x64      6
 rdo original cache bank    1r1w 384x40   12     fakeregfile_128x64      3
-rdo transposer bank        1r1w 128x16   64     flops
+rdo transposer bank        1r1w 128x64   64     fakeregfile_128x64      1
 rdo scratch samples        1r1w 96x160   16     fakeregfile_128x64      3
 rdo scratch levels         1r1w 96x256   16     fakeregfile_128x64      4
 rdo prediction queue       1r1w 256x320  2      fakeregfile_128x64      10

@@ -363,32 +363,7 @@ flops, macros and area count every block instance that was synthesized. Slack
 covers the linked netlist only, in which the two lanes and tpz_rmd_pred are
 black boxes, so the RDO blocks under the lanes are synthesized but not timed.
 
-=========  ========  =========  =======  ======  ==========  ======  =================
-Unit       Blocks    Cells      Flops    Macros  Area (um2)  Slack   Longest block run
-=========  ========  =========  =======  ======  ==========  ======  =================
-tpz_ctl    1 of 1    38,435     7,907    0       5,740       +1,384  9.6 min, 0.3 GB
-tpz_fetch  1 of 1    52,645     5,847    65      28,777      +1,241  3.5 min, 0.7 GB
-tpz_pre    1 of 1    84,164     6,717    0       10,040      +1,003  10.4 min, 1.4 GB
-tpz_rmd    4 of 5    369,290    22,654   16      46,298      +647    11.1 min, 3.8 GB
-tpz_tree   4 of 4    440,376    35,211   167     103,117     +436    37.2 min, 3.0 GB
-tpz_rdo    9 of 21   1,493,667  28,099   68      172,262     +490    10.7 min, 1.8 GB
-tpz_out    1 of 1    9,721      1,551    0       1,348       +1,706  0.8 min, 0.2 GB
-tpz_top    1 of 1    0          0        0       0           +978    0.4 min, 0.2 GB
-Total      22 of 35  2,488,298  107,986  316     367,582     +436
-=========  ========  =========  =======  ======  ==========  ======  =================
-
-Slack is in ps at 2,600 ps, the worst over the endpoints in the unit, and the
-row of tpz_top covers its outputs. Blocks count the distinct netlists, so the
-RDO blocks that both lanes share count once, while cells count every instance
-(eight instances of the short transforms alone give 756,360 cells). The worst
-path runs from ``clog2`` in tpz_tree_eval into the bypass flops of the edge
-banks in tpz_tree_edge. The stitched timing run took 2.4 minutes and 2.9 GB.
-tpz_rmd_satd took 7.9 minutes alone and 14.9 minutes beside another block,
-so the run times above depend on the load of the machine.
-
-Units behind flat ports
-~~~~~~~~~~~~~~~~~~~~~~~
-
+=========  ========  =========  =======  ======  ==========  ======  ==========
 ``make synth-unit SYN_UNIT=<module>`` synthesizes one unit behind a generated
 wrapper with flat ports, and ``SYN_STUBS`` replaces named submodules with flops
 at their ports. Ports carry a 520 ps delay, so paths from a port are
@@ -405,21 +380,22 @@ tpz_tree, edge stubbed    143,672    16,853  92      +748
 tpz_rmd, unit run         410,977    26,177  16      +353
 tpz_rdo_cache             12,893     726     48      +1,474
 tpz_rdo_pred              185,808    4,140   0       +602
-tpz_rdo_fwd               173,166    4,361   0       +483
+tpz_rdo_fwd               108,572    2,975   0       +499
+tpz_rdo_inv, before       146,106    5,008   0       +346
 tpz_rdo_quant             37,241     1,211   0       +709
 tpz_rdo_rate              11,741     650     0       +1,333
 tpz_rdo_recon             21,512     1,674   0       +510
 tpz_rdo_dequant           33,445     275     0       +649
 tpz_rdo_loop              340,789    -       -       +382
 tpz_rdo_sched             2,125      492     0       +1,085
-tpz_rdo_transpose         368,000    66,291  0       +781
+tpz_rdo_transpose, flops  368,000    66,291  0       +781
 tpz_rdo_scratch           86,522     10,572  56      +621
 tpz_tree_lanes            134,621    12,294  0       +571
 ========================  =========  ======  ======  ================
 
 These runs were made on the designs as they stood during their rework. The
-rows of tpz_rmd, tpz_rdo_sched, tpz_rdo_transpose, tpz_rdo_scratch and
-tpz_tree_lanes are of the current RTL, and tpz_rdo_pred, now with the chain
+rows of tpz_rmd, tpz_rdo_sched, tpz_rdo_scratch, tpz_tree_lanes and
+tpz_rdo_fwd are of the current RTL, and tpz_rdo_pred, now with the chain
 and background prediction generators, gave +620 ps with 7,508 flops on it.
 tpz_rdo_scratch failed by 1,043 ps on one unbuffered gate with a fanout of 57
 between the commit size and the store and RAM addresses, and now registers the
@@ -427,9 +403,7 @@ read position, the bank select and one read address per bank. tpz_tree_lanes
 gave 191,158 cells at +573 ps while every stale unit of the hold pool chose
 its chunk of the returned edge through its own 8:1 mux, and with one rotation
 per edge and entry it is 134,621 cells, of which tpz_tree_pool takes 65,782,
-the substitution 20,933 and the commits 5,856. The transposer's
-sixteen banks of 4,096 bits each stay in flops, because the wrappers tile only
-arrays above 4,096 bits. Two paths failed and have been cut. The DC sum of
+the substitution 20,933 and the commits 5,856. The DC sum of
 tpz_rdo_pred was one serial chain of 64 adds (-3,377 ps) and is now eight
 partial sums and their total in the next cycle. tpz_rmd came to 614,679 cells
 at -194 ps in an earlier run, on a path from PU availability through the
@@ -445,3 +419,28 @@ tpz_rdo_pred also showed a long buffer chain on the fanout of the size decode,
 which placement should resolve. The whole-lane runs of tpz_rdo (inverse
 passes, transposers, scratch and lane control) did not finish, so those parts
 are not timed.
+
+The transform passes now reach the 4-point core by butterflies, build every
+constant product from shared 3x, 5x, 9x and 11x multiples with one more add,
+and fold the 32-point odd sums over two cycles. In unit runs (``make
+synth-unit SYN_UNIT=tpz_rdo_fwd``) the forward pass had 173,166 cells at +483
+ps with multiplies, and the first run of the reworked pass gave 107,927
+cells and 2,969 flops at -185 ps, because the size select of the second
+butterfly and its fanout sat in front of the products. Both butterflies now
+sit in the input cycle, which gave the row in the table. The inverse pass row
+is a unit run of the multiplier form before the rework (worst path from a data
+port into the 32-point odd partial sums), and the reworked inverse pass has not
+been synthesized yet.
+
+The transposer row is of the flop form. Each bank is now a RAM of 128 words of
+64 bits with the upper half unused, so it maps onto one fakeregfile_128x64 and
+a transposer has 16 macros. By the platform's Liberty files that is 16 x
+275.2 um2 = 4,403 um2 of macros, against 19,330 um2 for the 66,291 flops of
+the flop form alone (0.2916 um2 per DFFHQNx1), so we keep the macros. The macro
+form has not been through ``make synth-unit`` yet. In the flop form two paths
+failed, and both have been cut.
+
+tpz_rdo_pred picks each sample of the angular reference below zero among the
+eight fixed positions of the eight invAngle values, where it multiplied and
+searched a whole line before, and it forms strong smoothing and planar with
+one product per term instead of two. Its row is of the RTL before that change.

@@ -194,10 +194,9 @@ Known weaknesses:
   known failure loop-turn) starts one cycle after its 9-cycle turn, with
   only one lane predicting blocks, while its lane borrows the other lane's
   cache port. The same happens at two more seeds of that test.
-- Each transposer bank of a lane is exactly 4,096 bits, so synthesis keeps
-  the transposers in flops (65,536 flop bits each, `make synth-unit`), where
-  the architecture wants RAM. A macro for 16-bit-wide banks, or wider
-  banks, would move them.
+- Each transposer bank needs 64 words of 64 bits, exactly the 4,096 bits
+  that the RAM wrappers keep in flops, so the bank RAM is 128 words deep and
+  half of every transposer macro is unused.
 - `tpz_rdo_chk` bounds the latency of chain jobs only. In the 32x32 latency
   tests some chain jobs wait up to 11 cycles on the job port before a lane
   takes them, and the cause is not known.

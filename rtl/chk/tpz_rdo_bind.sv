@@ -42,7 +42,5 @@ bind tpz_rdo tpz_rdo_chk u_rdo_chk (
     .read_clash({
       u_lane1.block_cache_req.valid && u_lane1.loop_cache_req.valid,
       u_lane0.block_cache_req.valid && u_lane0.loop_cache_req.valid
-    }),
-    .borrow({u_lane1.loop_out.borrow.valid, u_lane0.loop_out.borrow.valid}),
-    .lend({u_lane1.loop_out.lend, u_lane0.loop_out.lend})
+    })
 );

@@ -39,9 +39,7 @@ module tpz_rdo_chk
     input logic      [NumLanes-1:0] unturn_mark,
     input logic      [NumLanes-1:0] loop_first_beat,
     input logic      [NumLanes-1:0] loop_done,
-    input logic      [NumLanes-1:0] read_clash,
-    input logic      [NumLanes-1:0] borrow,
-    input logic      [NumLanes-1:0] lend
+    input logic      [NumLanes-1:0] read_clash
 );
 
   localparam int unsigned CountW = $clog2(CtxDepth + 1);
@@ -202,11 +200,9 @@ module tpz_rdo_chk
     a_loop_latency: assert property (@(posedge clk) disable iff (!rst_n)
         loop_done[lane] |-> now - loop_first_at[loop_done_ptr] <= 32'(LaneLatency4x4));
 
-    // One cache read a cycle per lane, and a lane lends its port only when asked
+    // One cache read a cycle per lane
     a_read_clash: assert property (@(posedge clk) disable iff (!rst_n)
         !read_clash[lane]);
-    a_lend_asked: assert property (@(posedge clk) disable iff (!rst_n)
-        lend[lane] |-> borrow[NumLanes-1-lane]);
 
     // Commits finish in order, each with its last final store write
     a_done_open: assert property (@(posedge clk) disable iff (!rst_n)
@@ -242,12 +238,6 @@ module tpz_rdo_chk
   c_chain_beside_block :
   cover property (@(posedge clk) disable iff (!rst_n)
       block_done[0] && done_ctx[0][CtxW-1] && g_lane[0].blocks_open > (CountW)'(1));
-
-  c_lane0_lends :
-  cover property (@(posedge clk) disable iff (!rst_n) lend[0]);
-
-  c_lane1_lends :
-  cover property (@(posedge clk) disable iff (!rst_n) lend[1]);
 
   // Source slot: reads name only the slot being filled and it goes back once.
   // The k-th CTU start fills cache half k mod 2, and no job is taken for a half

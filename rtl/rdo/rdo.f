@@ -13,6 +13,7 @@ rtl/rdo/tpz_rdo_pred.sv
 rtl/rdo/tpz_rdo_qp.sv
 rtl/rdo/tpz_rdo_splice.sv
 rtl/rdo/tpz_rdo_pred4.sv
+rtl/rdo/tpz_rdo_loop_orig.sv
 rtl/rdo/tpz_rdo_loop.sv
 rtl/rdo/tpz_rdo_cache.sv
 rtl/rdo/tpz_rdo_sched.sv

@@ -239,6 +239,7 @@ module tpz_rdo_lane
   sample_t [BeatElems-1:0] orig;
   cache_req_t block_cache_req;
   cache_req_t loop_cache_req;
+  logic loop_hold;
 
   tpz_rdo_pred u_pred (
       .clk             (clk),
@@ -256,8 +257,9 @@ module tpz_rdo_lane
       .bit_depth_10_in (job_bit_depth_10),
       .strong_smooth_in(job_strong_smooth),
       .chain_go        (chain_go),
+      .bg_hold         (loop_hold),
       .bg_start_ok     (gen_start_ok),
-      .bg_short_ok     (gen_short_ok),
+      .bg_short_ok     (gen_short_ok && !loop_hold),
       .bg_room         (gen_room),
       .bg_log2_size    (gen_log2_size),
       .bg_start        (gen_start),
@@ -627,6 +629,8 @@ module tpz_rdo_lane
       .take         (loop_take),
       .job          (job.job),
       .can_take     (loop_can_take),
+      .half_ready   (half_ready),
+      .hold         (loop_hold),
       .block_reading(block_cache_req.valid),
       .cache_req    (loop_cache_req),
       .cache_data   (cache_data),

@@ -1,10 +1,11 @@
-// The lane's 4x4 loop path. Loop jobs wait in a two-entry queue until their
-// original is read and every reconstruction they splice from is written, then
-// run through their own predictor, transform, quantizer, rate and reconstruction
-// in a fixed nine cycles, and write their levels and samples into a slot of the
-// loop store. A reconstruction is shown to both lanes in the cycle it is formed,
-// so the next job can start its prediction the same cycle and reach its first
-// beat nine cycles after the first beat of the job it splices from.
+// The lane's 4x4 loop path. Loop jobs wait in a two-entry queue, a chain job
+// ahead of the others, until their original is in the loop's own store and
+// every reconstruction they splice from is written. They then run through their
+// own predictor, transform, quantizer, rate and reconstruction in a fixed nine
+// cycles and write their levels and samples into a slot of the loop store. A
+// reconstruction is shown to both lanes in the cycle it is formed, so the next
+// job starts its prediction the same cycle and has its first beat nine cycles
+// after the first beat of the job it splices from.
 module tpz_rdo_loop
   import tpz_pkg::*;
   import tpz_rdo_pkg::*;
@@ -16,10 +17,12 @@ module tpz_rdo_loop
            tpz_cfg_if.unit                 cfg,
     input  logic                           take,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Size, chain and scratch fields mean nothing to a loop job
+    // Size and scratch fields mean nothing to a loop job
     input  job_t                           job,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                           can_take,
+    input  logic           [          1:0] half_ready,
+    output logic                           hold,
     input  logic                           block_reading,
     output cache_req_t                     cache_req,
     input  sample_t        [BeatElems-1:0] cache_data,
@@ -37,15 +40,13 @@ module tpz_rdo_loop
   localparam int unsigned CountW = $clog2(LoopCtxDepth + 1);
   localparam int unsigned DelayStages = 7;
 
-  typedef enum logic [1:0] {
-    OrigNone,
-    OrigArriving,
-    OrigHeld
-  } orig_state_e;
-
   typedef struct packed {
     logic valid;
     logic [1:0] age;
+    logic chain;
+    logic [LoopSlotW-1:0] slot;
+    logic orig_entry;
+    logic [LoopOrigWordW-1:0] orig_word;
     logic [LoopCtxW-1:0] ctx;
     logic luma;
     logic bit_depth_10;
@@ -57,9 +58,6 @@ module tpz_rdo_loop
     logic [LoopUnits-1:0] avail;
     splice_t [LoopUnits-1:0] splice;
     sample_t [LoopRefs-1:0] refs;
-    orig_state_e orig_state;
-    logic borrowed;
-    sample_t [BeatElems-1:0] orig;
   } entry_t;
 
   // Loop contexts, taken to returned
@@ -120,54 +118,29 @@ module tpz_rdo_loop
   end
 
   // Job queue. Only the head starts, once it is two cycles old, so the first
-  // beat never comes earlier than on the block path.
+  // beat never comes earlier than on the block path. A chain job is put ahead
+  // of a waiting job that is not, unless it splices from it or shares its slot.
   entry_t [1:0] queue;
+  entry_t incoming;
   logic start;
-  logic need_read;
-  logic read_issue;
-  logic read_target;
-  logic borrowed;
-  logic lend;
   logic sources_ready;
   logic orig_ready;
+  logic take_entry;
+  logic [LoopOrigWordW-1:0] take_word;
+  logic [1:0] need_entry;
+  logic [1:0][LoopOrigWordW-1:0] need_word;
+  sample_t [BeatElems-1:0] head_orig;
 
   assign can_take = !queue[1].valid && ctx_count < CountW'(LoopCtxDepth);
-
-  // Original reads. A queued job reads through this lane's port when the block
-  // path leaves it free, and otherwise through the other lane's, which lends its
-  // port when neither of its own paths reads.
-  always_comb begin
-    read_target = !(queue[0].valid && queue[0].orig_state == OrigNone);
-    need_read = queue[0].valid && queue[0].orig_state == OrigNone
-        || queue[1].valid && queue[1].orig_state == OrigNone;
-    read_issue = need_read && !block_reading;
-    borrowed = need_read && block_reading && loop_in.lend;
-    lend = loop_in.borrow.valid && !block_reading && !read_issue;
-    orig_ready = queue[0].orig_state != OrigNone || (read_issue && !read_target);
-    start = queue[0].valid && queue[0].age != '0 && sources_ready && orig_ready;
-  end
-
-  function automatic entry_t advance(input entry_t entry, input logic read_now,
-                                     input logic read_lent, input sample_t [BeatElems-1:0] data,
-                                     input sample_t [BeatElems-1:0] lent_data);
-    entry_t next;
-    next = entry;
-    if (entry.age != 2'd3) next.age = entry.age + 2'd1;
-    if (entry.orig_state == OrigArriving) begin
-      next.orig_state = OrigHeld;
-      next.orig = entry.borrowed ? lent_data : data;
-    end else if (entry.orig_state == OrigNone && (read_now || read_lent)) begin
-      next.orig_state = OrigArriving;
-      next.borrowed   = read_lent;
-    end
-    return next;
-  endfunction
-
-  entry_t incoming;
+  assign start = queue[0].valid && queue[0].age != '0 && sources_ready && orig_ready;
 
   always_comb begin
     incoming = '0;
     incoming.valid = 1'b1;
+    incoming.chain = job.chain;
+    incoming.slot = job.loop_slot;
+    incoming.orig_entry = take_entry;
+    incoming.orig_word = take_word;
     incoming.ctx = alloc_ctx;
     incoming.luma = job.comp == CompY;
     incoming.bit_depth_10 = cfg.ring[job.tag].bit_depth_10;
@@ -182,22 +155,42 @@ module tpz_rdo_loop
       if (job.comp != CompY) incoming.splice[u].take = 1'b0;
     end
     incoming.refs = job.refs[LoopRefs-1:0];
-    incoming.orig_state = OrigNone;
+  end
+
+  logic wait_index;
+  logic jump;
+
+  always_comb begin
+    wait_index = start;
+    jump = queue[wait_index].valid && !queue[wait_index].chain && job.chain
+        && queue[wait_index].slot != job.loop_slot;
+    for (int u = 0; u < LoopUnits; u++) begin
+      if (incoming.splice[u].take && incoming.splice[u].lane == LaneIndex
+          && incoming.splice[u].slot == queue[wait_index].slot) begin
+        jump = 1'b0;
+      end
+    end
   end
 
   always_ff @(posedge clk) begin
     entry_t [1:0] moved;
-    moved[0] = advance(queue[0], read_issue && !read_target, borrowed && !read_target, cache_data,
-                       loop_in.lent);
-    moved[1] = advance(queue[1], read_issue && read_target, borrowed && read_target, cache_data,
-                       loop_in.lent);
+    moved = queue;
+    for (int k = 0; k < 2; k++) begin
+      if (queue[k].age != 2'd3) moved[k].age = queue[k].age + 2'd1;
+    end
     if (start) begin
       moved[0] = moved[1];
       moved[1].valid = 1'b0;
     end
     if (take) begin
-      if (!moved[0].valid) moved[0] = incoming;
-      else moved[1] = incoming;
+      if (!moved[0].valid) begin
+        moved[0] = incoming;
+      end else if (jump) begin
+        moved[1] = moved[0];
+        moved[0] = incoming;
+      end else begin
+        moved[1] = incoming;
+      end
     end
     queue <= moved;
     if (!rst_n) begin
@@ -216,26 +209,36 @@ module tpz_rdo_loop
     end
   end
 
-  cache_req_t target_req;
-
+  // Original store of the loop path
   always_comb begin
-    target_req.valid = need_read;
-    target_req.region = queue[read_target].region;
-    target_req.comp = queue[read_target].comp;
-    target_req.row = {queue[read_target].y4, 2'b00};
-    target_req.col4 = queue[read_target].x4;
-    target_req.log2_size = 3'd2;
-    if (read_issue) cache_req = target_req;
-    else if (lend) cache_req = loop_in.borrow;
-    else cache_req = '0;
-  end
-
-  always_comb begin
-    region_busy = '0;
     for (int k = 0; k < 2; k++) begin
-      if (queue[k].valid && queue[k].orig_state != OrigHeld) region_busy[queue[k].region] = 1'b1;
+      need_entry[k] = queue[k].orig_entry;
+      need_word[k]  = queue[k].orig_word;
     end
   end
+
+  tpz_rdo_loop_orig u_orig (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .half_ready   (half_ready),
+      .take         (take),
+      .take_region  (job.ctu),
+      .take_comp    (job.comp),
+      .take_x4      (job.x4),
+      .take_y4      (job.y4),
+      .take_entry   (take_entry),
+      .take_word    (take_word),
+      .need_valid   ({queue[1].valid, queue[0].valid}),
+      .need_entry   (need_entry),
+      .need_word    (need_word),
+      .hold         (hold),
+      .block_reading(block_reading),
+      .cache_req    (cache_req),
+      .cache_data   (cache_data),
+      .region_busy  (region_busy),
+      .head_ready   (orig_ready),
+      .head_orig    (head_orig)
+  );
 
   // Splicing and substitution of the head job
   loop_link_t own_link;
@@ -255,14 +258,6 @@ module tpz_rdo_loop
   );
 
   // Prediction
-  sample_t [BeatElems-1:0] arriving_orig;
-
-  always_comb begin
-    if (queue[0].orig_state != OrigArriving) arriving_orig = queue[0].orig;
-    else if (queue[0].borrowed) arriving_orig = loop_in.lent;
-    else arriving_orig = cache_data;
-  end
-
   beat_t pred_beat;
   sample_t [BeatElems-1:0] pred;
   sample_t [BeatElems-1:0] orig;
@@ -276,9 +271,7 @@ module tpz_rdo_loop
       .luma_in        (queue[0].luma),
       .bit_depth_10_in(queue[0].bit_depth_10),
       .refs_in        (refs),
-      .orig_in        (arriving_orig),
-      .orig_late_in   (queue[0].orig_state == OrigNone),
-      .cache_data     (cache_data),
+      .orig_in        (head_orig),
       .beat_out       (pred_beat),
       .pred_out       (pred),
       .orig_out       (orig)
@@ -468,13 +461,8 @@ module tpz_rdo_loop
     end
   end
 
-  always_comb begin
-    loop_out = own_link;
-    loop_out.borrow = target_req;
-    loop_out.borrow.valid = need_read && block_reading;
-    loop_out.lend = lend;
-    loop_out.lent = cache_data;
-  end
+  assign loop_out = own_link;
+
   always_comb begin
     for (int r = 0; r < 4; r++) begin
       for (int c = 0; c < 4; c++) level_word[4*r+c] = levels[4*c+r];

@@ -101,10 +101,13 @@ package tpz_rdo_pkg;
     ctx_t ctx;
   } beat_t;
 
-  // Loop path: contexts of one lane, reference samples of a 4x4 block
+  // Loop path: contexts of one lane, reference samples of a 4x4 block, and
+  // words of one CU in the original store (four luma 4x4 blocks, Cb, Cr)
   localparam int LoopCtxDepth = 16;
   localparam int LoopCtxW = 4;
   localparam int LoopRefs = 17;
+  localparam int LoopOrigWords = 6;
+  localparam int LoopOrigWordW = 3;
 
   // Original cache read of one beat: top-left quad and block size
   typedef struct packed {
@@ -119,17 +122,11 @@ package tpz_rdo_pkg;
   // Loop store as one lane shows it to the other: per slot, whether the newest
   // loop job named there has its reconstruction, and that block's right column
   // and bottom row. A slot whose reconstruction is being written this cycle
-  // already shows ready with the new edges. A lane whose own cache port is busy
-  // may also ask the other lane to read a loop job's original for it. The other
-  // lane raises lend in the same cycle if it takes the read, and lent carries
-  // the data a cycle later.
+  // already shows ready with the new edges.
   typedef struct packed {
     logic [LoopSlots-1:0] ready;
     logic [LoopSlots-1:0][3:0][SampleW-1:0] right;
     logic [LoopSlots-1:0][3:0][SampleW-1:0] bottom;
-    cache_req_t borrow;
-    logic lend;
-    logic [BeatElems-1:0][SampleW-1:0] lent;
   } loop_link_t;
 
   // Quantizer settings of one job

@@ -22,6 +22,7 @@ module tpz_rdo_pred
     input  logic                                    bit_depth_10_in,
     input  logic                                    strong_smooth_in,
     input  logic                                    chain_go,
+    input  logic                                    bg_hold,
     input  logic                                    bg_start_ok,
     input  logic                                    bg_short_ok,
     output logic                                    bg_room,
@@ -410,8 +411,8 @@ module tpz_rdo_pred
     if (bg_busy && !chain_issue && (bg_beat != '0 || bg_start_ok)) begin
       case (bg_gen.log2_size)
         3'd2: bg_issue = !wide_q && bg_short_ok;
-        3'd5: bg_issue = bg_beat[0] || !chain_soon;
-        default: bg_issue = !wide_q;
+        3'd5: bg_issue = bg_beat[0] || (!chain_soon && !bg_hold);
+        default: bg_issue = !wide_q && !bg_hold;
       endcase
     end
   end

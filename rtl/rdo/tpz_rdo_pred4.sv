@@ -2,8 +2,6 @@
 // spliced and substituted, so we only pick, per sample, what the mode needs from
 // its 17 references: in the start cycle the positions along the angular
 // reference, which depend on the mode alone, and in the next the sample values.
-// The original arrives with the job or, when the lane reads it in the start
-// cycle, one cycle later from the cache.
 module tpz_rdo_pred4
   import tpz_pkg::*;
   import tpz_rdo_pkg::*;
@@ -17,8 +15,6 @@ module tpz_rdo_pred4
     input  logic                    bit_depth_10_in,
     input  sample_t [ LoopRefs-1:0] refs_in,
     input  sample_t [BeatElems-1:0] orig_in,
-    input  logic                    orig_late_in,
-    input  sample_t [BeatElems-1:0] cache_data,
     output beat_t                   beat_out,
     output sample_t [BeatElems-1:0] pred_out,
     output sample_t [BeatElems-1:0] orig_out
@@ -67,7 +63,6 @@ module tpz_rdo_pred4
     logic  dc_filter;
     logic  hor_filter;
     logic  ver_filter;
-    logic  orig_late;
   } setup_t;
 
   setup_t setup_q;
@@ -89,7 +84,6 @@ module tpz_rdo_pred4
     setup_q.dc_filter <= luma_in && mode_in == ModeDc;
     setup_q.hor_filter <= luma_in && mode_in == ModeHor;
     setup_q.ver_filter <= luma_in && mode_in == ModeVer;
-    setup_q.orig_late <= orig_late_in;
     refs_q <= refs_in;
     orig_q <= orig_in;
   end
@@ -195,7 +189,7 @@ module tpz_rdo_pred4
       };
     end
     pred_out <= pred;
-    orig_out <= setup_q.orig_late ? cache_data : orig_q;
+    orig_out <= orig_q;
   end
 
 endmodule

@@ -12,11 +12,8 @@ module tpz_rdo_splice
     input  logic       [LoopUnits-1:0] avail,
     input  splice_t    [LoopUnits-1:0] splice,
     input  logic                       bit_depth_10,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Only the ready bits and edges matter here, not the cache reads
     input  loop_link_t                 own_link,
     input  loop_link_t                 other_link,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic                       sources_ready,
     output sample_t    [ LoopRefs-1:0] refs_out
 );

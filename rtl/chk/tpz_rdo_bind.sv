@@ -39,6 +39,16 @@ bind tpz_rdo tpz_rdo_chk u_rdo_chk (
     .unturn_mark({u_lane1.u_sched.unturn_mask[0], u_lane0.u_sched.unturn_mask[0]}),
     .loop_first_beat({u_lane1.u_loop.pred_beat.valid, u_lane0.u_loop.pred_beat.valid}),
     .loop_done({u_lane1.u_loop.recon_done, u_lane0.u_loop.recon_done}),
+    .loop_take({u_lane1.loop_take, u_lane0.loop_take}),
+    .loop_take_ctx({u_lane1.u_loop.alloc_ctx, u_lane0.u_loop.alloc_ctx}),
+    .loop_held({
+      u_lane1.u_loop.u_orig.hit != '0
+          && u_lane1.u_loop.u_orig.have[u_lane1.u_loop.take_entry][u_lane1.u_loop.take_word],
+      u_lane0.u_loop.u_orig.hit != '0
+          && u_lane0.u_loop.u_orig.have[u_lane0.u_loop.take_entry][u_lane0.u_loop.take_word]
+    }),
+    .loop_start({u_lane1.u_loop.start, u_lane0.u_loop.start}),
+    .loop_start_ctx({u_lane1.u_loop.queue[0].ctx, u_lane0.u_loop.queue[0].ctx}),
     .read_clash({
       u_lane1.block_cache_req.valid && u_lane1.loop_cache_req.valid,
       u_lane0.block_cache_req.valid && u_lane0.loop_cache_req.valid

@@ -39,6 +39,11 @@ module tpz_rdo_chk
     input logic      [NumLanes-1:0] unturn_mark,
     input logic      [NumLanes-1:0] loop_first_beat,
     input logic      [NumLanes-1:0] loop_done,
+    input logic      [NumLanes-1:0] loop_take,
+    input logic      [NumLanes-1:0][LoopCtxW-1:0] loop_take_ctx,
+    input logic      [NumLanes-1:0] loop_held,
+    input logic      [NumLanes-1:0] loop_start,
+    input logic      [NumLanes-1:0][LoopCtxW-1:0] loop_start_ctx,
     input logic      [NumLanes-1:0] read_clash
 );
 
@@ -81,6 +86,64 @@ module tpz_rdo_chk
   a_outputs_known: assert property (@(posedge clk) disable iff (!rst_n)
       !$isunknown({release_valid, src_en, fs_en, job_ready, commit_ready, commit_done}));
   // verilog_format: on
+
+  // Source slot held and cache halves filled, kept below
+  logic held;
+  slot_t held_slot;
+  logic fill_half;
+  logic [1:0] filled;
+
+  // Loop jobs by lane and context: take and start cycles, the owner of every
+  // loop slot, and the source context of each spliced unit
+  logic [31:0] loop_take_at[NumLanes][LoopCtxDepth];
+  logic [31:0] loop_start_at[NumLanes][LoopCtxDepth];
+  logic [LoopCtxW-1:0] slot_owner[NumLanes][LoopSlots];
+  logic [LoopUnits-1:0] loop_splice_take[NumLanes][LoopCtxDepth];
+  logic [LoopUnits-1:0] loop_splice_lane[NumLanes][LoopCtxDepth];
+  logic [LoopUnits-1:0][LoopCtxW-1:0] loop_source[NumLanes][LoopCtxDepth];
+  logic loop_held_at_take[NumLanes][LoopCtxDepth];
+  logic [NumLanes-1:0][31:0] last_start_at;
+  logic [NumLanes-1:0][31:0] turn_bound;
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      if (loop_take[lane]) begin
+        loop_take_at[lane][loop_take_ctx[lane]] <= now;
+        loop_held_at_take[lane][loop_take_ctx[lane]] <= loop_held[lane];
+        slot_owner[lane][job[lane].loop_slot] <= loop_take_ctx[lane];
+        for (int u = 0; u < LoopUnits; u++) begin
+          loop_splice_take[lane][loop_take_ctx[lane]][u] <= job[lane].splice[u].take
+              && job[lane].comp == CompY;
+          loop_splice_lane[lane][loop_take_ctx[lane]][u] <= job[lane].splice[u].lane;
+          loop_source[lane][loop_take_ctx[lane]][u]
+              <= slot_owner[job[lane].splice[u].lane][job[lane].splice[u].slot];
+        end
+      end
+      if (loop_start[lane]) begin
+        loop_start_at[lane][loop_start_ctx[lane]] <= now;
+        last_start_at[lane] <= now;
+      end
+    end
+  end
+
+  // A loop job whose original is in the loop path's store when it is taken
+  // starts once it is two cycles old, one cycle after the loop job its lane
+  // started before it, or LaneLoopTurn cycles after the latest job it splices
+  // from, whichever comes last, whatever blocks the lanes predict
+  always_comb begin
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      logic [LoopCtxW-1:0] ctx;
+      ctx = loop_start_ctx[lane];
+      turn_bound[lane] = loop_take_at[lane][ctx] + 32'd2;
+      if (last_start_at[lane] + 32'd1 > turn_bound[lane]) turn_bound[lane] = last_start_at[lane] + 32'd1;
+      for (int u = 0; u < LoopUnits; u++) begin
+        logic [31:0] due;
+        due = loop_start_at[loop_splice_lane[lane][ctx][u]][loop_source[lane][ctx][u]]
+            + 32'(LaneLoopTurn);
+        if (loop_splice_take[lane][ctx][u] && due > turn_bound[lane]) turn_bound[lane] = due;
+      end
+    end
+  end
 
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane
     logic [NumIds-1:0] outstanding;
@@ -199,6 +262,9 @@ module tpz_rdo_chk
         unturn_bg[lane] |-> !unturn_mark[lane] && !unturn_chain[lane]);
     a_loop_latency: assert property (@(posedge clk) disable iff (!rst_n)
         loop_done[lane] |-> now - loop_first_at[loop_done_ptr] <= 32'(LaneLatency4x4));
+    a_loop_turn: assert property (@(posedge clk) disable iff (!rst_n)
+        loop_start[lane] && loop_held_at_take[lane][loop_start_ctx[lane]]
+        |-> now <= turn_bound[lane]);
 
     // One cache read a cycle per lane
     a_read_clash: assert property (@(posedge clk) disable iff (!rst_n)
@@ -242,10 +308,6 @@ module tpz_rdo_chk
   // Source slot: reads name only the slot being filled and it goes back once.
   // The k-th CTU start fills cache half k mod 2, and no job is taken for a half
   // whose fill has not finished.
-  logic held;
-  slot_t held_slot;
-  logic fill_half;
-  logic [1:0] filled;
 
   always_ff @(posedge clk) begin
     if (!rst_n) held <= 1'b0;

@@ -192,6 +192,7 @@ struct TestSpec {
   bool loop_noise = false;
   int loop_pus = 16;
   bool loop_beside_chains = false;
+  bool loop_beside_traffic = false;
   int rate_log2 = 2;
   bool check_latency = false;
   bool check_rate = false;
@@ -912,6 +913,21 @@ void RdoBench::plan_loop_chain(int ctu_index) {
       const int units = 64 >> log2_size;
       add_job(ctu_index, (pu / 4) & 1, tpz::kLuma, int(rng_() % units) << (log2_size - 2),
               int(rng_() % units) << (log2_size - 2), log2_size, int(rng_() % 35), false, rng_() & 1);
+    }
+
+    // Blocks of 8x8 to 32x32 on both lanes at every PU, chain and background, so both lanes predict blocks
+    // while the loop runs
+    if (spec_->loop_beside_traffic) {
+      for (int lane = 0; lane < 2; ++lane) {
+        const int log2_size = 3 + int(rng_() % 3);
+        const int units = 64 >> log2_size;
+        const int comp = int(rng_() % 3);
+        const int extent = comp == tpz::kLuma ? units : std::max(1, units / 2);
+        const int index = add_job(ctu_index, lane, comp, int(rng_() % uint64_t(extent)) << (log2_size - 2),
+                                  int(rng_() % uint64_t(extent)) << (log2_size - 2), log2_size, int(rng_() % 35),
+                                  rng_() % 100 < 40, rng_() & 1);
+        protect_commits(index);
+      }
     }
 
     // Chain blocks that the lane reads out ahead of the background ones
@@ -1818,20 +1834,6 @@ void RdoBench::measure_loop() {
     for (size_t i = 1; i < order.size(); ++i) taken_before[order[i].second] = order[i - 1].second;
   }
 
-  // Prediction beats of the block-path jobs of 8x8 and up, per lane
-  std::vector<std::pair<uint64_t, uint64_t>> predicting[2];
-  for (const Job& job : jobs_) {
-    const uint64_t start = job.accept_cycle + first_beat;
-    if (!job.loop && job.log2_size > 2 && job.accepted)
-      predicting[job.lane].push_back({start, start + uint64_t(beats(job.log2_size))});
-  }
-  auto crowded = [&](uint64_t from, uint64_t to) {
-    for (const auto& a : predicting[0])
-      for (const auto& b : predicting[1])
-        if (std::max({a.first, b.first, from}) < std::min({a.second, b.second, to})) return true;
-    return false;
-  };
-
   // Loop jobs of a lane taken before cycle t and not yet started in it
   auto waiting = [&](int lane, uint64_t t) {
     int count = 0;
@@ -1840,7 +1842,7 @@ void RdoBench::measure_loop() {
     return count;
   };
 
-  int checked = 0, late_offers = 0, unclear = 0, both_busy = 0, queue_full = 0;
+  int checked = 0, late_offers = 0, unclear = 0, queue_full = 0;
   int64_t loop_min = INT64_MAX, loop_max = INT64_MIN;
   uint64_t start_min = ~uint64_t(0), start_max = 0;
   for (const Job& job : jobs_) {
@@ -1876,12 +1878,6 @@ void RdoBench::measure_loop() {
       bound = std::max(bound, beat(first) + 1);
     }
     const int64_t loop = int64_t(beat(job)) - int64_t(beat(source));
-    if (beat(job) > bound && crowded(job.accept_cycle, bound)) {
-      ++both_busy;
-      std::printf("INFO %s: job %d first beat %lld cycles after its source with both lanes predicting blocks\n",
-                  spec.name.c_str(), job.index, (long long)loop);
-      continue;
-    }
 
     // Taken less than two cycles before its source's reconstruction because the lane's two loop queue entries
     // were held by earlier jobs that started late themselves
@@ -1900,9 +1896,9 @@ void RdoBench::measure_loop() {
             (long long)loop, source.index, (unsigned long long)(bound - beat(source)));
   }
   std::printf("INFO %s: %d spliced pairs timed, %lld to %lld cycles between first beats, %d offered too late, %d not "
-              "timed because the result port was busy, %d late with both lanes predicting blocks, %d late behind a "
-              "full loop queue\n", spec.name.c_str(), checked, (long long)(checked ? loop_min : 0),
-              (long long)(checked ? loop_max : 0), late_offers, unclear, both_busy, queue_full);
+              "timed because the result port was busy, %d late behind a full loop queue\n", spec.name.c_str(), checked,
+              (long long)(checked ? loop_min : 0), (long long)(checked ? loop_max : 0), late_offers, unclear,
+              queue_full);
   if (start_max)
     std::printf("INFO %s: 4x4 loop jobs without splices return %llu to %llu cycles after the handshake, LaneFirstBeat "
                 "%llu plus LaneLatency4x4 %llu\n", spec.name.c_str(), (unsigned long long)start_min,
@@ -2351,6 +2347,28 @@ std::vector<TestSpec> test_list() {
 
   spec.name = "loop_chain_beside_chain_blocks_2";
   spec.seed = 66 + (2 << 16);
+  tests.push_back(spec);
+
+  spec.name = "loop_chain_beside_chain_blocks_3";
+  spec.seed = 66 + (3 << 16);
+  tests.push_back(spec);
+
+  // Blocks on both lanes at every PU of the chain
+  spec.name = "loop_chain_beside_traffic_bd10";
+  spec.seed = 69;
+  spec.loop_beside_chains = false;
+  spec.loop_beside_traffic = true;
+  tests.push_back(spec);
+
+  spec.name = "loop_chain_beside_traffic_bd8";
+  spec.seed = 70;
+  spec.pictures = {p8, p10_offsets};
+  spec.qps = {37, 0};
+  tests.push_back(spec);
+
+  spec.name = "loop_chain_beside_traffic_chains";
+  spec.seed = 71;
+  spec.loop_beside_chains = true;
   tests.push_back(spec);
 
   // Loop slots 8 to 15

@@ -77,6 +77,31 @@ module tpz_rdo_chk
     endcase
   endfunction
 
+  // Beats of a block, and the cycle after the accept of a chain job at which
+  // it is first read from each transposer (for a 4x4 job, where its beat meets
+  // the column and row pass outputs)
+  function automatic logic [31:0] beats_of(input logic [2:0] log2_size);
+    return 32'(block_beats(log2_size));
+  endfunction
+
+  function automatic logic [31:0] turn_read(input logic [2:0] log2_size);
+    case (log2_size)
+      3'd2: return 32'd2;
+      3'd3: return 32'd10;
+      3'd4: return 32'd22;
+      default: return 32'd69;
+    endcase
+  endfunction
+
+  function automatic logic [31:0] unturn_read(input logic [2:0] log2_size);
+    case (log2_size)
+      3'd2: return 32'd7;
+      3'd3: return 32'd23;
+      3'd4: return 32'd47;
+      default: return 32'd144;
+    endcase
+  endfunction
+
   // verilog_format: off
   // CTU start and slot handshakes
   a_ctu_known: assert property (@(posedge clk) disable iff (!rst_n)
@@ -155,6 +180,16 @@ module tpz_rdo_chk
     logic [31:0] loop_first_at[LoopCtxDepth];
     logic [LoopPtrW-1:0] loop_first_ptr;
     logic [LoopPtrW-1:0] loop_done_ptr;
+    logic [NumIds-1:0] chain_id;
+    logic [CountW-1:0] chains_open;
+    logic [31:0] chain_beats;
+    logic [31:0] turn_end;
+    logic [31:0] unturn_end;
+    logic [31:0] spacing_end;
+    logic [CtxDepth-1:0] ctx_open;
+    logic ctx_buf[CtxDepth];
+    comp_e ctx_comp[CtxDepth];
+    logic chain_waits;
     commit_t commit_fifo[CommitDepth];
     logic [$clog2(CommitDepth)-1:0] commit_head;
     logic [$clog2(CommitDepth)-1:0] commit_tail;
@@ -177,6 +212,67 @@ module tpz_rdo_chk
         ctx_chain[block_ctx[lane]] <= job[lane].chain;
       end
       if (first_beat[lane]) first_at[first_ctx[lane]] <= now;
+    end
+
+    // Chain jobs of the block path not yet returned, their beats in flight, the
+    // cycle after the last read each transposer has marked for them, and the
+    // scratch words of every block in flight
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        chains_open <= '0;
+        chain_beats <= '0;
+        ctx_open <= '0;
+        turn_end <= '0;
+        unturn_end <= '0;
+        spacing_end <= '0;
+      end else begin
+        chains_open <= chains_open + CountW'(block_take[lane] && job[lane].chain)
+            - CountW'(result_take[lane] && chain_id[result[lane].id]);
+        chain_beats <= chain_beats + (block_take[lane] && job[lane].chain
+                                      && job[lane].log2_size != 3'd2
+                                      ? beats_of(job[lane].log2_size) : 32'd0)
+            - (block_done[lane] && ctx_chain[done_ctx[lane]] && ctx_size[done_ctx[lane]] != 3'd2
+               ? beats_of(ctx_size[done_ctx[lane]]) : 32'd0);
+        if (block_done[lane]) ctx_open[done_ctx[lane]] <= 1'b0;
+        if (block_take[lane]) ctx_open[block_ctx[lane]] <= 1'b1;
+        if (block_take[lane] && job[lane].chain) begin
+          if (now + turn_read(job[lane].log2_size) + beats_of(job[lane].log2_size) > turn_end) begin
+            turn_end <= now + turn_read(job[lane].log2_size) + beats_of(job[lane].log2_size);
+          end
+          if (now + unturn_read(job[lane].log2_size) + beats_of(job[lane].log2_size) > unturn_end)
+          begin
+            unturn_end <= now + unturn_read(job[lane].log2_size) + beats_of(job[lane].log2_size);
+          end
+          spacing_end <= now + beats_of(job[lane].log2_size) + 32'd1;
+        end
+      end
+      if (job_take[lane]) chain_id[job[lane].id] <= block_take[lane] && job[lane].chain;
+      if (block_take[lane]) begin
+        ctx_buf[block_ctx[lane]]  <= job[lane].scratch;
+        ctx_comp[block_ctx[lane]] <= job[lane].comp;
+      end
+    end
+
+    // A chain job may wait only while its cache half fills, its splice sources
+    // are not reconstructed, it could overtake a block of its scratch words,
+    // its lane's chain contexts or prediction store are full, or the chain job
+    // before it still has reads marked where the new one would read or write
+    always_comb begin
+      logic [2:0] size;
+      size = job[lane].log2_size;
+      chain_waits = !filled[job[lane].ctu] || chains_open >= CountW'(ClassCtx)
+          || (size == 3'd2 && job[lane].comp == CompY && job[lane].splice != '0)
+          || now < spacing_end
+          || turn_end + 32'd2 > now + turn_read(size)
+          || unturn_end + 32'd1 > now + unturn_read(size)
+          || (size != 3'd2 && (turn_end > now + 32'd4 || unturn_end > now + turn_read(size) + 32'd8
+                               || chain_beats + beats_of(size) > 32'(KeepChainBeats)));
+      for (int k = 0; k < CtxDepth; k++) begin
+        if (ctx_open[k] && ctx_buf[k] == job[lane].scratch && ctx_comp[k] == job[lane].comp
+            && (!ctx_chain[k] || (size == 3'd2 && ctx_size[k] != 3'd2))) begin
+          chain_waits = 1'b1;
+        end
+      end
     end
 
     always_ff @(posedge clk) begin
@@ -247,6 +343,8 @@ module tpz_rdo_chk
         block_done[lane] && ctx_chain[done_ctx[lane]]
         |-> now + 32'(ResultLatency) - first_at[done_ctx[lane]]
             <= 32'(lane_latency(ctx_size[done_ctx[lane]])));
+    a_chain_taken: assert property (@(posedge clk) disable iff (!rst_n)
+        job_valid[lane] && job[lane].chain && !job[lane].loop && !chain_waits |-> job_ready[lane]);
     a_block_class: assert property (@(posedge clk) disable iff (!rst_n)
         block_take[lane] |-> block_ctx[lane][CtxW-1] == job[lane].chain);
 

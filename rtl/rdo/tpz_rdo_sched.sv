@@ -56,6 +56,8 @@ module tpz_rdo_sched
 
   localparam int unsigned ShortSlots = 5;
   localparam int unsigned KeepW = KeepAddrW + 1;
+  localparam int unsigned TurnFirstWrite = 5;
+  localparam int unsigned UnturnFirstWrite = 9;
 
   // First read of each transposer for a chain job, in cycles after the accept.
   // The first beat is predicted two cycles after the accept and the row pass
@@ -258,14 +260,34 @@ module tpz_rdo_sched
     end
   end
 
+  // A chain ring has room when the count allows the block, or when every chain
+  // read still marked comes before the block's first write, at TurnFirstWrite
+  // cycles after the accept into the first transposer and ten cycles after its
+  // first read into the second. The count alone would hold a job back until the
+  // last read of the block before it, long after it needs the room.
+  logic [TurnHorizon-1:0] turn_late;
+  logic [UnturnHorizon-1:0] unturn_late;
+  logic turn_room;
+  logic unturn_room;
+
+  always_comb begin
+    case (offer_log2_size)
+      3'd3: unturn_late = unturn_mask >> (turn_start(3) + UnturnFirstWrite - 1);
+      3'd4: unturn_late = unturn_mask >> (turn_start(4) + UnturnFirstWrite - 1);
+      default: unturn_late = unturn_mask >> (turn_start(5) + UnturnFirstWrite - 1);
+    endcase
+    turn_late = turn_mask >> (TurnFirstWrite - 1);
+    turn_room = turn_chain_used + (TurnAddrW + 1)'(offer_beats) <= (TurnAddrW + 1)'(TurnChainEntries)
+        || turn_late == '0;
+    unturn_room = unturn_chain_used + (TurnAddrW + 1)'(offer_beats)
+        <= (TurnAddrW + 1)'(TurnChainEntries) || unturn_late == '0;
+  end
+
   logic chain_ok;
 
   assign chain_ok = spacing == '0
       && (turn_mask & turn_guard) == '0 && (unturn_mask & unturn_guard) == '0
-      && (offer_long ? turn_chain_used + (TurnAddrW + 1)'(offer_beats)
-                       <= (TurnAddrW + 1)'(TurnChainEntries)
-                       && unturn_chain_used + (TurnAddrW + 1)'(offer_beats)
-                       <= (TurnAddrW + 1)'(TurnChainEntries)
+      && (offer_long ? turn_room && unturn_room
                        && keep_chain_used + KeepW'(offer_beats) <= KeepW'(KeepChainBeats)
                      : 1'b1);
 

@@ -485,12 +485,10 @@ module tpz_rdo_loop
   assign store_recon = store_samples[read_slot_q];
 
   // Results in context order. One that finds the queue empty may leave in the
-  // cycle it is finished, and is kept like the others if the port is busy.
+  // cycle it is finished, and is kept like the others if the port is busy. The
+  // ID, rate and flag stay in their context arrays until the result is taken.
   typedef struct packed {
-    logic [JobIdW-1:0] id;
     logic [SseW-1:0] sse;
-    logic [RateW-1:0] rate;
-    logic cbf;
     sample_t [3:0] bottom;
     sample_t [3:0] right;
   } short_result_t;
@@ -502,14 +500,7 @@ module tpz_rdo_loop
   logic [LoopCtxW-1:0] head_ctx;
   logic bypass;
 
-  assign finished = '{
-          id: job_id[LoopCtxW'(recon_ctx)],
-          sse: sse,
-          rate: job_rate[LoopCtxW'(recon_ctx)],
-          cbf: job_cbf[LoopCtxW'(recon_ctx)],
-          bottom: bottom[3:0],
-          right: right[3:0]
-      };
+  assign finished = '{sse: sse, bottom: bottom[3:0], right: right[3:0]};
 
   assign bypass = recon_done && LoopCtxW'(recon_ctx) == head_ctx && !kept_valid[head_ctx];
   assign shown = bypass ? finished : kept[head_ctx];
@@ -517,10 +508,10 @@ module tpz_rdo_loop
 
   always_comb begin
     result = '0;
-    result.id = shown.id;
+    result.id = job_id[head_ctx];
     result.sse = shown.sse;
-    result.rate = shown.rate;
-    result.cbf = shown.cbf;
+    result.rate = job_rate[head_ctx];
+    result.cbf = job_cbf[head_ctx];
     result.bottom[3:0] = shown.bottom;
     result.right[3:0] = shown.right;
   end

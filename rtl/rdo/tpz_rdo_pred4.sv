@@ -129,12 +129,20 @@ module tpz_rdo_pred4
       logic [WideW-1:0] sum;
       logic signed [WideW-1:0] edge_value;
       logic signed [SampleW+1:0] delta;
+      sample_t near;
+      logic signed [SampleW:0] step;
+      logic signed [SampleW+6:0] scaled;
+      logic signed [WideW:0] blend;
       sample_t left;
       sample_t above;
       x = e % 4;
       y = e / 4;
       sum = '0;
       delta = '0;
+      near = '0;
+      step = '0;
+      scaled = '0;
+      blend = '0;
       edge_value = '0;
       left = refs_q[7-y];
       above = refs_q[9+x];
@@ -155,9 +163,12 @@ module tpz_rdo_pred4
           end
         end
         default: begin
-          sum = WideW'(6'd32 - 6'(frac_q[e])) * WideW'(refs_q[near_q[e]])
-              + WideW'(frac_q[e]) * WideW'(refs_q[far_q[e]]) + WideW'(16);
-          pred[e] = SampleW'(sum >> 5);
+          // One product per sample: (32 - f) * near + f * far = 32 * near + f * (far - near)
+          near = refs_q[near_q[e]];
+          step = signed'({1'b0, refs_q[far_q[e]]}) - signed'({1'b0, near});
+          scaled = signed'({1'b0, frac_q[e]}) * step;
+          blend = signed'((WideW + 1)'({near, 5'b00000})) + (WideW + 1)'(scaled) + 19'sd16;
+          pred[e] = SampleW'(blend >>> 5);
           if (setup_q.ver_filter && x == 0) begin
             delta = signed'({2'b00, left}) - signed'({2'b00, refs_q[8]});
             edge_value = signed'(WideW'(refs_q[9])) + WideW'(delta >>> 1);

@@ -18,8 +18,8 @@ module tpz_rdo_short
     output coef_t [BeatElems-1:0] data_out
 );
 
-  localparam int unsigned ProdW = 28;
-  localparam int unsigned SumW = 32;
+  // Sums of four products of a 16-bit value by at most 90 stay within 25 bits
+  localparam int unsigned SumW = 26;
 
   typedef logic signed [SumW-1:0] sum_t;
 
@@ -29,11 +29,72 @@ module tpz_rdo_short
     return coef_t'(value);
   endfunction
 
+  // Butterflies of one line of four, the even and odd halves of the DCT and
+  // the three shared sums of the DST. They give exactly the sums of the
+  // matrix products, in a quarter of the adders.
+  function automatic sum_t [3:0] dct_line(input sum_t [3:0] x);
+    sum_t [3:0] y;
+    if (Inverse) begin
+      sum_t even0;
+      sum_t even1;
+      sum_t odd0;
+      sum_t odd1;
+      even0 = 64 * (x[0] + x[2]);
+      even1 = 64 * (x[0] - x[2]);
+      odd0 = 83 * x[1] + 36 * x[3];
+      odd1 = 36 * x[1] - 83 * x[3];
+      y[0] = even0 + odd0;
+      y[1] = even1 + odd1;
+      y[2] = even1 - odd1;
+      y[3] = even0 - odd0;
+    end else begin
+      sum_t even0;
+      sum_t even1;
+      sum_t odd0;
+      sum_t odd1;
+      even0 = x[0] + x[3];
+      even1 = x[1] + x[2];
+      odd0 = x[0] - x[3];
+      odd1 = x[1] - x[2];
+      y[0] = 64 * (even0 + even1);
+      y[1] = 83 * odd0 + 36 * odd1;
+      y[2] = 64 * (even0 - even1);
+      y[3] = 36 * odd0 - 83 * odd1;
+    end
+    return y;
+  endfunction
+
+  function automatic sum_t [3:0] dst_line(input sum_t [3:0] x);
+    sum_t [3:0] y;
+    sum_t c0;
+    sum_t c1;
+    sum_t c2;
+    sum_t c3;
+    if (Inverse) begin
+      c0 = x[0] + x[2];
+      c1 = x[2] + x[3];
+      c2 = x[0] - x[3];
+      c3 = 74 * x[1];
+      y[0] = 29 * c0 + 55 * c1 + c3;
+      y[1] = 55 * c2 - 29 * c1 + c3;
+      y[2] = 74 * (x[0] - x[2] + x[3]);
+      y[3] = 55 * c0 + 29 * c2 - c3;
+    end else begin
+      c0 = x[0] + x[3];
+      c1 = x[1] + x[3];
+      c2 = x[0] - x[1];
+      c3 = 74 * x[2];
+      y[0] = 29 * c0 + 55 * c1 + c3;
+      y[1] = 74 * (x[0] + x[1] - x[3]);
+      y[2] = 29 * c2 + 55 * c0 - c3;
+      y[3] = 55 * c2 - 29 * c1 + c3;
+    end
+    return y;
+  endfunction
+
   // One pass on four lines of four. Line l is elements 4l .. 4l+3 of the input,
   // and output element 4l+j is coefficient j of line l (forward) or sample j of
   // line l (inverse). Sums are rounded, shifted and then cut or clipped to 16 bits.
-  // We take both bases with constant products and pick the sum, because a
-  // product by a selected coefficient would be a full multiplier.
   function automatic coef_t [BeatElems-1:0] transform_lines(
       input coef_t [BeatElems-1:0] line_in, input logic dst, input logic [3:0] shift,
       input logic clip);
@@ -41,19 +102,13 @@ module tpz_rdo_short
     sum_t rounding;
     rounding = sum_t'(1) <<< (shift - 4'd1);
     for (int l = 0; l < 4; l++) begin
+      sum_t [3:0] x;
+      sum_t [3:0] y;
+      for (int i = 0; i < 4; i++) x[i] = sum_t'(line_in[4*l+i]);
+      y = dst ? dst_line(x) : dct_line(x);
       for (int j = 0; j < 4; j++) begin
-        sum_t dct_sum;
-        sum_t dst_sum;
         sum_t sum;
-        dct_sum = rounding;
-        dst_sum = rounding;
-        for (int i = 0; i < 4; i++) begin
-          dct_sum = dct_sum + sum_t'(ProdW'(line_in[4*l+i])
-              * ProdW'(Inverse ? dct_coef(2, i, j) : dct_coef(2, j, i)));
-          dst_sum = dst_sum + sum_t'(ProdW'(line_in[4*l+i])
-              * ProdW'(Inverse ? dst_coef(i, j) : dst_coef(j, i)));
-        end
-        sum = dst ? dst_sum : dct_sum;
+        sum = y[j] + rounding;
         line_out[4*l+j] = clip ? clip16(sum >>> shift) : coef_t'(sum >>> shift);
       end
     end

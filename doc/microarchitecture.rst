@@ -344,7 +344,9 @@ before the even half joins them.
 A 4x4 block on the block path is one beat and needs no transposer. It takes the
 short path (``tpz_rdo_short``) in place of the four long passes, where one unit
 runs both forward passes in two cycles and another both inverse passes, with
-the turn between the passes done by wiring. Quantization, dequantization, rate
+the turn between the passes done by wiring. Each pass forms the DCT sums with
+the even and odd butterfly and the DST sums from three shared partial sums,
+which give exactly the matrix products with about a quarter of the adders. Quantization, dequantization, rate
 and reconstruction are shared with the long pipeline. Its prediction and
 original go down a seven-stage delay line to the reconstruction, while those of
 longer blocks wait in a RAM until the inverse row pass hands back their
@@ -456,11 +458,19 @@ for a pair to finish.
 
 A chain job is taken when its marks and the two cycles around them are free,
 the chain rings of both transposers and the chain half of the prediction store
-have room for it and a chain context is free. A chain job of ``n`` beats also
-lets the next chain job in only ``n + 1`` cycles later, so that the chain
-generator is free and a narrow beat never follows a wide one. Chain jobs that
-depend on each other meet these conditions easily, because each one is offered
-only after the result of the one before. A background job is taken when a
+have room for it and a chain context is free. A chain ring also counts as free
+when every chain read still marked in that transposer comes before the job's
+first write into it, 5 cycles after the accept for the first transposer and 9
+cycles after its first column read for the second. The count alone gives the
+room back only at the last read of the block before. In the 32x32 latency
+tests the first chain job of each CTU is offered while the last one of the CTU
+before is still being read from the second transposer, and with the count alone
+it waited up to 11 cycles at the port. A chain job of ``n`` beats also lets the
+next chain job in only ``n + 1`` cycles later, so that the chain generator is
+free and a narrow beat never follows a wide one. Chain jobs that depend on each
+other meet these conditions easily, because each one is offered only after the
+result of the one before, and ``tpz_rdo_chk`` asserts that a chain job is taken
+in the cycle it is offered whenever these conditions hold. A background job is taken when a
 background context is free and the spare register will be empty when its setup
 is done. Its block then starts predicting once the background ring of the first
 transposer and the background half of the prediction store have room, and it is
@@ -498,9 +508,12 @@ cycles before that source's reconstruction is formed. In practice tpz_tree
 offers the next PU's jobs as soon as the current PU's jobs are taken.
 
 Taken loop jobs wait in a queue of two. The head starts once it is two cycles
-old, its original is read or being read, and every source it splices from is
-reconstructed. The original is read as soon as a cache port is free, which
-can be well before the start. From the start the path is fixed:
+old, its original is in the loop path's own store (or arrives from the cache
+that cycle) and every source it splices from is reconstructed. A loop job with
+``chain`` set is put ahead of a waiting job without it, unless it splices from
+that job or names the same loop slot, so the NxN and split trial chains never
+queue behind chroma or 2Nx2N work. Loop results still leave in take order.
+From the start the path is fixed:
 
 ==============================================  =====
 Step                                            Cycle
@@ -547,14 +560,36 @@ mark. Each lane shows the other its slots' ready bits and edges on
 ``loop_link_t``, with a slot being written in the current cycle already shown
 as ready with the new edges.
 
-A loop job reads its original through the lane's cache port in a cycle the
-block path leaves free. The block path has priority there, because a chain beat
-must never wait. While a block is in its prediction beats (4, 16 or 64 cycles
-for 8x8, 16x16 and 32x32), the loop path asks the other lane over
-``loop_link_t`` to read for it instead. The other lane lends its port in any
-cycle neither of its own paths reads, and passes the samples back a cycle
-later. The 9-cycle turn can therefore only slip when both lanes are predicting
-blocks at once.
+Each loop path keeps the originals of two 8x8 CUs (``tpz_rdo_loop_orig``), so
+a loop job never reads the cache at its start. An entry holds six words of 16
+samples: the four luma 4x4 blocks of the CU in z-order, then the Cb and Cr 4x4
+blocks, 1,920 bits per lane in flops. A luma loop job at ``(x4, y4)`` uses the
+CU ``(x4 / 2, y4 / 2)`` and word ``2 * (y4 mod 2) + (x4 mod 2)``, and a chroma job
+at ``(x4, y4)`` the CU ``(x4, y4)`` and word 4 or 5.
+
+A job whose CU is not held takes the entry that no queued job uses. After every
+job, the other entry is loaded with the next 8x8 CU in z-order of the last CU
+taken, so while one CU's loop runs the next one is read. The NxN chain of range
+{3,4} and the split trials of range {2,3} follow z-order, so their CUs are
+loaded about one CU (four turns) ahead of their first job. For example, once
+the first PU job of CU 5 is taken, CU 6 is read into the other entry, and CU 5's
+entry stays until its last job has started.
+
+The words are read through the lane's cache port as 4x4 beats, the queued
+jobs' words first. The block path has priority at the port, because a chain
+beat must never wait, but while a word is missing the loop path holds the
+block path's background beats back (``bg_hold``), except the second beat of a
+32-point line. Only chain beats can therefore delay a load, by at most one
+chain block's prediction (64 cycles for a 32x32 block), and no lane lends its
+port to the other. A cache half that is being refilled takes the words of its
+entries away, and a queued loop job keeps its half busy until it starts.
+
+``tpz_rdo_chk`` checks the turn on every loop job whose original is in the
+store when it is taken: the job starts two cycles after the take, one cycle
+after the loop job its lane started before it, or 9 cycles after the start of
+the latest job it splices from, whichever is last. The 10-cycle turn is the
+second of these, when a lane starts the job of branch B right after that of
+branch A.
 
 Results
 ~~~~~~~
@@ -1044,19 +1079,7 @@ picture. Real is the mean of the cycles that ``tpz_tree_chk`` counts from the
 first job of a CTU to its last result, and the count is the largest nominal
 count of the picture. ``make test-top`` prints all three in each test's log.
 
-======================  =======  ======  =====  =====  ==================================
-Depth range, split      Budget   Period  Real   Count  Test
-======================  =======  ======  =====  =====  ==================================
-{0,1}, split on         2,200    4,661   4,309  2,432  ``cycles_guard_noise_depth01``
-{0,1}, split on         2,200    4,702   4,498  2,432  ``second_candidate_64x64``
-{1,2}, split on         1,984    6,294   6,147  2,564  ``cycles_target_noise_depth12``
-{1,2}, split on         1,984    4,950   5,070  2,564  ``tu_split_on`` (fractal, QP 27)
-{1,2}, split off        1,984    3,741   3,844  1,728  ``tu_split_off`` (fractal, QP 27)
-{2,3}, split on         2,600    8,347   8,264  2,590  ``cycles_target_noise_depth23``
-{3,4}, split on         2,624    6,299   6,247  2,596  ``cycles_target_noise_depth34``
-reset range, split on   2,900    7,333   6,924  2,432  ``cycles_target_noise_reset``
-======================  =======  ======  =====  =====  ==================================
-
+======================  =======  ======  =====  =====  ===========================
 The budgets are the architecture's rows for the worst case of each range
 ({2,3} held near 2,600 by the guard) and the design period for the reset
 range.

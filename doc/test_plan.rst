@@ -332,18 +332,19 @@ by taking the chain job late, so a latency test whose background block is
 larger than the chain block also needs at least one chain result ahead of its
 background block. A 4x4 loop job offered in time must have its first beat 9
 cycles after that of the job it splices from, or one cycle after the loop job
-its lane took before it, because a lane starts loop jobs in the order taken.
-Two documented slips are reported but not failed: both lanes predicting blocks
-at once, and a job taken late because both loop queue entries of its lane
-were held by jobs that started late themselves.
+its lane took before it. A job taken late because both loop queue entries of
+its lane were held by jobs that started late themselves is reported but not
+failed. ``tpz_rdo_chk`` checks the same bound on every loop job whose original
+was in its lane's store when it was taken, and that a chain job is taken in
+the cycle it is offered unless another chain job of its lane still has reads
+marked where the new one would read or write, its contexts or prediction store
+are full, or it waits for its cache half, its splice sources or a block whose
+scratch words it could overtake.
 
 The testbench never offers a job while an in-flight job of the other kind
 (chain or background) on the same lane writes any of its scratch words in the
 same buffer, because the two sets of writes could then land in either order.
-The tree keeps such jobs apart too. ``loop_chain_beside_chain_blocks_2`` is
-marked ``known=loop-turn``: one loop job there starts a cycle after its 9-cycle
-turn, which the Lanes section does not allow for, so it is listed as a known
-issue and does not fail the run. The testbench takes
+The tree keeps such jobs apart too. The testbench takes
 ``--seed N`` to move every test to another seed, which is how we sweep beyond
 the listed seeds.
 
@@ -394,8 +395,12 @@ Test                                    What it checks
                                         branches on each lane, and its 9-cycle
                                         turn beside block-path jobs
 ``loop_chain_beside_chain_blocks``,     the same chain beside chain blocks and
-``loop_chain_beside_chain_blocks_2``    background blocks up to 32x32 on both
-                                        lanes, in two draws
+``loop_chain_beside_chain_blocks_2``,   background blocks up to 32x32 on both
+``loop_chain_beside_chain_blocks_3``    lanes, in three draws
+``loop_chain_beside_traffic_bd10``,     the same chain with a block of 8x8 to
+``loop_chain_beside_traffic_bd8``,      32x32 on each lane at every PU, chain
+``loop_chain_beside_traffic_chains``    or background, of any component, and in
+                                        the last also the chain blocks above
 ``loop_slots_high_bd8``,                all 16 slots of both lanes held at
 ``loop_slots_high_bd10``                once, splices and commits naming slots
                                         8 to 15 from either lane, and split
@@ -455,8 +460,8 @@ Test                                         Result   Wall  Cycles  Period  Nomi
 ``latency200_seed2``                         PASS       20   6,424   5,274  3,987/3,559
 ``reset_mid_traffic``                        PASS       16   6,927   4,773  3,987/3,417
 ``ring_full_one_ctu``                        PASS       92  16,207       -  3,987/3,987
-``cycles_noise_depth34``                     KNOWN      13   6,928   5,883  4,633/4,633
-``cycles_noise_depth23``                     KNOWN      12   6,790   5,806  3,764/3,764
+``cycles_noise_depth34``                     KNOWN      13   7,023   5,978  4,633/4,633
+``cycles_noise_depth23``                     KNOWN      12   6,768   5,784  3,764/3,764
 ``cycles_noise_depth12``                     KNOWN      12   5,837   4,901  3,202/3,202
 ``second_candidate_64x64``                   PASS       20   4,947   4,450  3,010/3,010
 ``flat_ties_mid``                            PASS       25   4,673   4,074  4,160/2,551
@@ -471,9 +476,9 @@ Test                                         Result   Wall  Cycles  Period  Nomi
 ``guard_split_only``                         PASS       10  10,622   8,896  4,814/4,814
 ``guard_both``                               PASS        4   4,386   2,685  2,114/2,114
 ``search_settings_back_to_back``             PASS       32   5,077   4,051  4,633/2,816
-``cycles_target_noise_reset``                KNOWN      16   8,087   6,776  3,987/3,987
-``cycles_target_noise_depth34``              KNOWN      12   6,928   5,883  4,633/4,633
-``cycles_target_noise_depth23``              KNOWN      14   6,790   5,806  3,764/3,764
+``cycles_target_noise_reset``                KNOWN      16   8,090   6,777  3,987/3,987
+``cycles_target_noise_depth34``              KNOWN      12   7,023   5,978  4,633/4,633
+``cycles_target_noise_depth23``              KNOWN      14   6,768   5,784  3,764/3,764
 ``cycles_target_noise_depth12``              KNOWN      10   5,837   4,901  3,202/3,202
 ``random_mixed_seed101``                     PASS       12   6,507   4,907  4,736/3,623
 ``random_mixed_seed102``                     PASS       11   5,500   3,422  5,952/2,969

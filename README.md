@@ -63,7 +63,9 @@ except where a line below says otherwise.
   read chain jobs out ahead of background blocks, with results returned by
   ID in the order they finish, and a 4x4 loop path per lane with a 16-slot
   loop store, references spliced from either lane's earlier reconstructions
-  and substituted in the lane, and commits from loop slots
+  and substituted in the lane, commits from loop slots, chain loop jobs ahead
+  of the others, and a store of its own for the originals of two 8x8 CUs,
+  the next one in z-order loaded ahead
 - the full encoder search: CUs from 64x64 to 8x8 with NxN at 8x8, implicit
   splits at the picture edge, up to three luma candidates per PU, the
   transform split of the first-ranked candidate, five chroma candidates,
@@ -117,16 +119,16 @@ build.
 | Figure | Value | Target |
 |---|---|---|
 | Model self-tests | 334 passed, 0 failed | `make test-model` |
-| Top-level tests, bit-exact with all three invariants, 200-cycle latency and 10% stalls by default | 63 passed, 0 failed, 7 known failures (the cycle budgets below) | `make test-top` |
-| tpz_rdo unit tests | 44 passed, 0 failed, 1 known failure (a one-cycle slip of the loop turn) | `make test-rdo` |
+| Top-level tests, bit-exact with all three invariants, 200-cycle latency and 10% stalls by default | 64 passed, 0 failed, 7 known failures (the cycle budgets below) | `make test-top` |
+| tpz_rdo unit tests | 49 passed, 0 failed | `make test-rdo` |
 | tpz_rmd unit tests | 14 passed, 0 failed | `make test-rmd` |
 | tpz_fetch unit tests | 17 passed, 0 failed | `make test-fetch` |
 | RAM wrapper tests, behavioural against macro tiling | 18 passed, 0 failed | `make test-ram` |
-| CTU period, 10-bit noise at QP 22, 200-cycle latency and 10% stalls, depths {3,4} / {2,3} / {1,2} / reset range (target 3,000) | mean 5,883 / 5,806 / 4,901 / 6,776, worst 6,122 / 6,068 / 5,121 / 7,090 cycles | `make test-top` (cycles_target_noise_depth34, 23, 12, reset) |
+| CTU period, 10-bit noise at QP 22, 200-cycle latency and 10% stalls, depths {3,4} / {2,3} / {1,2} / reset range (target 3,000) | mean 5,978 / 5,784 / 4,901 / 6,777, worst 6,206 / 6,042 / 5,121 / 7,089 cycles | `make test-top` (cycles_target_noise_depth34, 23, 12, reset) |
 | Nominal count of the same CTUs | 4,633 / 3,764 / 3,202 / 3,987 | `make test-top` (same tests) |
-| RDO lane latency of a chain job from the first prediction beat (accept + 4), 4x4 block path / 8x8 / 16x16 / 32x32 (limits 28, 64, 210) | 9 / 28 / 64 / 210 cycles, also behind one or two background blocks of any size | `make test-rdo` (latency_*) |
+| RDO lane latency of a chain job from the first prediction beat (accept + 4), 4x4 block path / 8x8 / 16x16 / 32x32 (limits 28, 64, 210) | 9 / 28 / 64 / 210 cycles, also behind one or two background blocks of any size, and the same from the first offer | `make test-rdo` (latency_*) |
 | Issue of a dependent job, result taken to job on the lane port (architecture: 2) | at most 2 cycles for every request offered before its result (11,796 in the list), 4 cycles for one offered after it, as chroma blocks and the next 32x32 block of a candidate still are | `make test-top` (tpz_tree_chk, a_issue_delay) |
-| 4x4 loop turn, first prediction beat of one loop job to that of a job spliced from it (architecture: 9) | 9 cycles, 10 for the second job of a lane's pair | `make test-rdo` (loop_chain) |
+| 4x4 loop turn, first prediction beat of one loop job to that of a job spliced from it (architecture: 9) | 9 cycles, 10 for the second job of a lane's pair, also with blocks predicted on both lanes; asserted on every loop job whose original was loaded when it was taken | `make test-rdo` (loop_chain*) |
 | RDO lane issue interval, 4x4 / 8x8 / 16x16 / 32x32 | 1 / 4 / 16 / 64 cycles | `make test-rdo` |
 | tpz_rmd cycles per CTU with every list at 10, depths {0,1} / {1,2} / {2,3} / {3,4} / 0 to 4 | 2,628 / 2,618 / 2,623 / 2,890 / 6,763 at most | `make test-rmd` (depth_*) |
 | Fetch period per CTU at 200-cycle latency, P010 / 8-bit planar | 1,286 / 1,603 (budget 1,296 / 1,664) | `make test-fetch` (budget_p010, budget_planar8) |
@@ -142,7 +144,7 @@ build.
 Targets not met:
 
 - Target 1 is missed by about two times. On 10-bit noise at QP 22 the
-  CTU period is 4,901 to 6,776 cycles (`make test-top`,
+  CTU period is 4,901 to 6,777 cycles (`make test-top`,
   cycles_target_noise_*), even though every CTU there reaches both guard
   levels. At depths 3 and 4 an 8x8 CU took about 150 cycles in a traced
   run (not a make target), most of them in its two chroma runs, which go one
@@ -186,23 +188,19 @@ Features not built yet:
 
 Known weaknesses:
 
-- The loop turn slips when both lanes predict 8x8 to 32x32 blocks at once,
-  because each lane has one cache read a cycle and a loop job borrows the
-  other lane's. The rdo unit tests see slips of up to 64 cycles there. A lane
-  takes at most 16 loop jobs in flight.
-- One loop job of `loop_chain_beside_chain_blocks_2` (`make test-rdo`,
-  known failure loop-turn) starts one cycle after its 9-cycle turn, with
-  only one lane predicting blocks, while its lane borrows the other lane's
-  cache port. The same happens at two more seeds of that test.
+- The loop path loads the next 8x8 CU in z-order ahead, and a loop job of
+  any other CU (the first CU of a chain, or a CU after a jump in the walk)
+  waits for its original, which only chain beats of its lane can delay, by
+  up to one chain block's prediction. A chain of CUs in z-order finds its
+  originals in place unless a 32x32 chain block of its lane predicts for
+  more than about one CU's loop time. A lane takes at most 16 loop jobs in
+  flight.
 - Each transposer bank needs 64 words of 64 bits, exactly the 4,096 bits
   that the RAM wrappers keep in flops, so the bank RAM is 128 words deep and
   half of every transposer macro is unused.
-- `tpz_rdo_chk` bounds the latency of chain jobs only. In the 32x32 latency
-  tests some chain jobs wait up to 11 cycles on the job port before a lane
-  takes them, and the cause is not known.
 - The hold pool makes tpz_tree_lanes 134,600 cells, against 72,000 without
   it (`make synth-unit`, +571 ps), and tpz_tree_pool alone takes 65,800 of
-  them. tpz_rdo_lane is 687 lines, most of them port connections.
+  them. tpz_rdo_lane is 691 lines, most of them port connections.
 - The original cache keeps two whole CTUs in 12 RAMs (184,320 bits), more
   than the architecture's two 32x32 quadrants plus chroma, because a CTU
   start fills a whole half.

@@ -346,11 +346,11 @@ short path (``tpz_rdo_short``) in place of the four long passes, where one unit
 runs both forward passes in two cycles and another both inverse passes, with
 the turn between the passes done by wiring. Each pass forms the DCT sums with
 the even and odd butterfly and the DST sums from three shared partial sums,
-which give exactly the matrix products with about a quarter of the adders. Quantization, dequantization, rate
-and reconstruction are shared with the long pipeline. Its prediction and
-original go down a seven-stage delay line to the reconstruction, while those of
-longer blocks wait in a RAM until the inverse row pass hands back their
-residual.
+which give exactly the matrix products with about a quarter of the adders.
+Quantization, dequantization, rate and reconstruction are shared with the long
+pipeline. Its prediction and original go down a seven-stage delay line to the
+reconstruction, while those of longer blocks wait in a RAM until the inverse
+row pass hands back their residual.
 
 The transposers keep a block in sixteen banks of 64-bit words. A word holds
 four neighbouring elements of one written line (a row in the first transposer,
@@ -462,20 +462,20 @@ have room for it and a chain context is free. A chain ring also counts as free
 when every chain read still marked in that transposer comes before the job's
 first write into it, 5 cycles after the accept for the first transposer and 9
 cycles after its first column read for the second. The count alone gives the
-room back only at the last read of the block before. In the 32x32 latency
-tests the first chain job of each CTU is offered while the last one of the CTU
-before is still being read from the second transposer, and with the count alone
-it waited up to 11 cycles at the port. A chain job of ``n`` beats also lets the
+room back only at the last read of the block before. In the 32x32 latency tests
+the first chain job of each CTU is offered while the last one of the CTU before
+is still being read from the second transposer, and with the count alone it
+waited up to 11 cycles at the port. A chain job of ``n`` beats also lets the
 next chain job in only ``n + 1`` cycles later, so that the chain generator is
 free and a narrow beat never follows a wide one. Chain jobs that depend on each
 other meet these conditions easily, because each one is offered only after the
 result of the one before, and ``tpz_rdo_chk`` asserts that a chain job is taken
-in the cycle it is offered whenever these conditions hold. A background job is taken when a
-background context is free and the spare register will be empty when its setup
-is done. Its block then starts predicting once the background ring of the first
-transposer and the background half of the prediction store have room, and it is
-read from the first transposer once the background ring of the second
-transposer has room.
+in the cycle it is offered whenever these conditions hold. A background job is
+taken when a background context is free and the spare register will be empty
+when its setup is done. Its block then starts predicting once the background
+ring of the first transposer and the background half of the prediction store
+have room, and it is read from the first transposer once the background ring of
+the second transposer has room.
 
 A job that can finish ahead of an earlier one would have its scratch words
 overwritten by that job. So a chain job waits while a background job of the
@@ -585,11 +585,11 @@ port to the other. A cache half that is being refilled takes the words of its
 entries away, and a queued loop job keeps its half busy until it starts.
 
 ``tpz_rdo_chk`` checks the turn on every loop job whose original is in the
-store when it is taken: the job starts two cycles after the take, one cycle
-after the loop job its lane started before it, or 9 cycles after the start of
-the latest job it splices from, whichever is last. The 10-cycle turn is the
-second of these, when a lane starts the job of branch B right after that of
-branch A.
+store when it is taken: the job starts no later than two cycles after the take,
+one cycle after the loop job its lane started before it, or 9 cycles after the
+start of the latest job it splices from, whichever of these comes last. The
+10-cycle turn is the second of these, when a lane starts the job of branch B
+right after that of branch A.
 
 Results
 ~~~~~~~

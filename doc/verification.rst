@@ -356,14 +356,44 @@ synth-blocks`` and ``make synth-time`` on the RTL of this revision, with
 builds (a load of about 20 on 8 cores). tpz_rmd_pred and tpz_rmd_satd failed in
 ABC at that cap and were run again alone at ``SYN_MEMORY_KB=9000000``, where
 tpz_rmd_satd finished at 4.3 GB and tpz_rmd_pred failed in ABC again at the
-9 GB cap. Twelve blocks of tpz_rdo were not run in the session: both lane
-controls and loop controls, the forward and inverse passes, both transposers,
-the predictor and the scratch store. The target therefore failed. Cells,
-flops, macros and area count every block instance that was synthesized. Slack
-covers the linked netlist only, in which the two lanes and tpz_rmd_pred are
-black boxes, so the RDO blocks under the lanes are synthesized but not timed.
+9 GB cap. Eight blocks of tpz_rdo were not run in the session: the forward and
+inverse passes, both transposers, the predictor and the scratch store. The
+target therefore failed. Cells, flops, macros and area count every block
+instance that was synthesized. Slack covers the linked netlist, in which
+tpz_rmd_pred and the eight blocks in each lane are black boxes.
 
-=========  ========  =========  =======  ======  ==========  ======  ==========
+=========  ========  =========  =======  ======  ==========  ======  =================
+Unit       Blocks    Cells      Flops    Macros  Area (um2)  Slack   Longest block run
+=========  ========  =========  =======  ======  ==========  ======  =================
+tpz_ctl    1 of 1    38,435     7,907    0       5,740       +1,384  9.6 min, 0.3 GB
+tpz_fetch  1 of 1    52,645     5,847    65      28,777      +1,241  3.5 min, 0.7 GB
+tpz_pre    1 of 1    84,164     6,717    0       10,040      +1,003  10.4 min, 1.4 GB
+tpz_rmd    4 of 5    369,290    22,654   16      46,298      +647    11.1 min, 3.8 GB
+tpz_tree   4 of 4    440,376    35,211   167     103,117     -163    37.2 min, 3.0 GB
+tpz_rdo    13 of 21  1,721,521  65,999   98      211,438     +490    10.7 min, 1.8 GB
+tpz_out    1 of 1    9,721      1,551    0       1,348       +1,706  0.8 min, 0.2 GB
+tpz_top    1 of 1    0          0        0       0           +978    0.4 min, 0.2 GB
+Total      26 of 35  2,716,152  145,886  346     406,759     -163
+=========  ========  =========  =======  ======  ==========  ======  =================
+
+Slack is in ps at 2,600 ps, the worst over the endpoints in the unit, and the
+row of tpz_top covers its outputs. Blocks count the distinct netlists, so the
+RDO blocks that both lanes share count once, while cells count every instance
+(eight instances of the short transforms alone give 756,360 cells).
+
+The worst path fails by 163 ps and runs from tpz_rdo into tpz_tree in one
+cycle. It starts at ``tag_q`` in the inverse short transform of the loop of
+lane 0, runs through the loop and lane control of tpz_rdo (1,197 ps), then
+through tpz_tree_lanes (1,062 ps) into the bypass flops of the edge banks in
+tpz_tree_edge. The same start reaches the edge gathers with -0.4 ps. Before
+the lane and loop controls were synthesized, the timing run gave +436 ps,
+from ``clog2`` in tpz_tree_eval into the same bypass flops. The stitched timing run took 4.5 minutes and 7.2 GB.
+tpz_rmd_satd took 7.9 minutes alone and 14.9 minutes beside another block,
+so the run times above depend on the load of the machine.
+
+Units behind flat ports
+~~~~~~~~~~~~~~~~~~~~~~~
+
 ``make synth-unit SYN_UNIT=<module>`` synthesizes one unit behind a generated
 wrapper with flat ports, and ``SYN_STUBS`` replaces named submodules with flops
 at their ports. Ports carry a 520 ps delay, so paths from a port are

@@ -132,7 +132,7 @@ build.
 | RDO lane issue interval, 4x4 / 8x8 / 16x16 / 32x32 | 1 / 4 / 16 / 64 cycles | `make test-rdo` |
 | tpz_rmd cycles per CTU with every list at 10, depths {0,1} / {1,2} / {2,3} / {3,4} / 0 to 4 | 2,628 / 2,618 / 2,623 / 2,890 / 6,763 at most | `make test-rmd` (depth_*) |
 | Fetch period per CTU at 200-cycle latency, P010 / 8-bit planar | 1,286 / 1,603 (budget 1,296 / 1,664) | `make test-fetch` (budget_p010, budget_planar8) |
-| Whole design at 2,600 ps, slow corner, before placement, 22 of 35 blocks synthesized (cells, flops, macros, area, worst slack) | 2,488,298 cells, 107,986 flops, 316 macros, 367,582 um2, +436 ps over the linked part; tpz_rmd_pred and 12 blocks of tpz_rdo missing, table per unit in `doc/verification.rst` | `make synth` (steps `synth-elab`, `synth-blocks`, `synth-time`) |
+| Whole design at 2,600 ps, slow corner, before placement, 26 of 35 blocks synthesized (cells, flops, macros, area, worst slack) | 2,716,152 cells, 145,886 flops, 346 macros, 406,759 um2, -163 ps over the linked part; tpz_rmd_pred and 8 blocks of tpz_rdo missing, table per unit in `doc/verification.rst` | `make synth` (steps `synth-elab`, `synth-blocks`, `synth-time`) |
 | Formal proofs, unbounded | 5 of 5 proved | `make formal` |
 | Line / branch coverage of the RTL over the top-level tests | 97.1% / 97.9% | `make coverage` |
 | Test plan cover points hit | 41 of 41, none excluded | `make coverage` |
@@ -160,12 +160,15 @@ Targets not met:
   largest caps (`make test-rmd`), which the reset settings use until tpz_pre's
   ranges are wired in. Every two-depth range is under 2,900.
 - `make synth` has not finished the whole design. It synthesizes the design
-  block by block and times the stitched netlist, and 22 of its 35 blocks
+  block by block and times the stitched netlist, and 26 of its 35 blocks
   were synthesized in one session. tpz_rmd_pred fails in ABC at the 9 GB cap
-  (ABC's area script), and twelve blocks of tpz_rdo were not run for lack of
-  time: the lane and loop controls, the forward and inverse passes, both
-  transposers, the predictor and the scratch store. The lanes are therefore
-  black boxes in the timing run, so no path of an RDO lane is timed.
+  (ABC's area script), and eight blocks of tpz_rdo were not run for lack of
+  time: the forward and inverse passes, both transposers, the predictor and
+  the scratch store. Those are black boxes in the timing run.
+- The stitched timing run fails by 163 ps on one path from `tag_q` of the
+  loop's inverse short transform in an RDO lane, through the loop and lane
+  control and tpz_tree_lanes, into the bypass flops of tpz_tree_edge's banks
+  (`make synth`).
 
 Features not built yet:
 

@@ -416,7 +416,7 @@ tpz_rdo_quant             37,241     1,211   0       +709
 tpz_rdo_rate              11,741     650     0       +1,333
 tpz_rdo_recon             21,512     1,674   0       +510
 tpz_rdo_dequant           33,445     275     0       +649
-tpz_rdo_loop              319,303    -       -       -
+tpz_rdo_loop              319,303    21,284  0       +416
 tpz_rdo_sched             2,125      492     0       +1,085
 tpz_rdo_transpose, flops  368,000    66,291  0       +781
 tpz_rdo_scratch           86,522     10,572  56      +621
@@ -426,8 +426,8 @@ tpz_tree_lanes            134,621    12,294  0       +571
 tpz_rdo_loop came to 340,789 cells (+382 ps) on the RTL before its original
 store. With the 4x4 short paths built as butterflies on 26 bits, one product
 per sample in its predictor and the loop results reduced to SSE and edges, it
-came to 319,303 cells, and its timing run had not finished when this was
-written. The largest parts are now the forward and inverse short paths (50,446
+came to 319,303 cells at +416 ps, the worst path being in the dequantizer. The
+largest parts are now the forward and inverse short paths (50,446
 and 52,798 cells), tpz_rdo_loop's own flops and multiplexers (41,230), the
 quantizer (37,336), the dequantizer (30,367), the loop levels RAM in flops
 (22,078) and the original store (11,218).

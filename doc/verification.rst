@@ -406,7 +406,7 @@ tpz_ctl                   41,923     7,907   0       +953
 tpz_fetch                 52,714     5,847   65      +952
 tpz_out                   10,598     1,582   0       +1,494
 tpz_pre                   74,216     6,717   0       +449
-tpz_tree, edge stubbed    143,672    16,853  92      +748
+tpz_tree, edge stubbed    307,470    25,006  92      +227
 tpz_rmd, unit run         410,977    26,177  16      +353
 tpz_rdo_cache             12,893     726     48      +1,474
 tpz_rdo_pred              185,808    4,140   0       +602
@@ -433,9 +433,12 @@ quantizer (37,336), the dequantizer (30,367), the loop levels RAM in flops
 (22,078) and the original store (11,218).
 
 These runs were made on the designs as they stood during their rework. The
-rows of tpz_rmd, tpz_rdo_sched, tpz_rdo_scratch, tpz_tree_lanes and
+rows of tpz_tree, tpz_rmd, tpz_rdo_sched, tpz_rdo_scratch, tpz_tree_lanes and
 tpz_rdo_fwd are of the current RTL, and tpz_rdo_pred, now with the chain
-and background prediction generators, gave +620 ps with 7,508 flops on it.
+and background prediction generators, gave +620 ps with 7,508 flops on it. In
+tpz_tree the walk with its reserve and admission has +1,205 ps, and the worst
+path runs from the NxN unit's count of decided PUs through the mode map into
+the luma unit's candidate costs.
 tpz_rdo_scratch failed by 1,043 ps on one unbuffered gate with a fanout of 57
 between the commit size and the store and RAM addresses, and now registers the
 read position, the bank select and one read address per bank. tpz_tree_lanes

@@ -350,10 +350,12 @@ paths into and out of it are not timed, but the rest of the design still is.
 Latches and combinational loops only warn in this flow, so ``make elab`` stays
 the check for those.
 
-The figures below come from one run of ``make synth-elab``, ``make
-synth-blocks`` and ``make synth-time`` on the RTL of this revision, with
-``SYN_JOBS=2`` and ``SYN_MEMORY_KB=4800000`` on a machine shared with other
-builds (a load of about 20 on 8 cores). tpz_rmd_pred and tpz_rmd_satd failed in
+The figures below come from the three steps run on the RTL of this revision,
+with ``SYN_JOBS=2`` and ``SYN_MEMORY_KB=4800000`` on a machine shared with
+other builds (a load of about 20 on 8 cores). The elaboration ran the same
+flow command and split as ``make synth-elab``, and the blocks were run by
+their own rule in several calls, to finish whole units before tpz_rdo, so
+``make synth`` itself has not been run in one piece. tpz_rmd_pred and tpz_rmd_satd failed in
 ABC at that cap and were run again alone at ``SYN_MEMORY_KB=9000000``, where
 tpz_rmd_satd finished at 4.3 GB and tpz_rmd_pred failed in ABC again at the
 9 GB cap. Eight blocks of tpz_rdo were not run in the session: the forward and

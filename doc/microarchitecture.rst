@@ -1078,8 +1078,25 @@ stalls under the reset guard limits of 2,600. The period is the mean over the
 picture. Real is the mean of the cycles that ``tpz_tree_chk`` counts from the
 first job of a CTU to its last result, and the count is the largest nominal
 count of the picture. ``make test-top`` prints all three in each test's log.
+The fractal rows code 256x128 of a 256x192 mandelbrot picture at QP 27.
 
-======================  =======  ======  =====  =====  ===========================
+======================  =======  ======  =====  =====  ===================================
+Depth range, split      Budget   Period  Real   Count  Test
+======================  =======  ======  =====  =====  ===================================
+{0,1}, split on         2,200    4,661   4,309  2,432  ``cycles_guard_noise_depth01``
+{0,1}, split on         2,200    5,487   5,317  2,432  ``cycles_guard_mandel_depth01``
+{0,1}, split on         2,200    4,702   4,498  2,432  ``second_candidate_64x64``
+{1,2}, split on         1,984    6,294   6,147  2,564  ``cycles_guard_noise_depth12``
+{1,2}, split on         1,984    7,019   6,988  2,564  ``cycles_guard_mandel_depth12``
+{1,2}, split on         1,984    4,952   5,076  2,564  ``tu_split_on`` (fractal, QP 27)
+{1,2}, split off        1,984    3,741   3,844  1,728  ``tu_split_off`` (fractal, QP 27)
+{2,3}, split on         2,600    8,304   8,222  2,590  ``cycles_guard_noise_depth23``
+{2,3}, split on         2,600    8,644   8,615  2,590  ``cycles_guard_mandel_depth23``
+{3,4}, split on         2,624    6,415   6,361  2,596  ``cycles_guard_noise_depth34``
+{3,4}, split on         2,624    6,519   6,497  2,596  ``cycles_guard_mandel_depth34``
+reset range, split on   2,900    7,395   6,986  2,432  ``cycles_target_noise_reset``
+======================  =======  ======  =====  =====  ===================================
+
 The budgets are the architecture's rows for the worst case of each range
 ({2,3} held near 2,600 by the guard) and the design period for the reset
 range.

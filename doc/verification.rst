@@ -350,8 +350,9 @@ paths into and out of it are not timed, but the rest of the design still is.
 Latches and combinational loops only warn in this flow, so ``make elab`` stays
 the check for those.
 
-The figures below come from the three steps run on the RTL of this revision,
-with ``SYN_JOBS=2`` and ``SYN_MEMORY_KB=4800000`` on a machine shared with
+The figures below come from the three steps run on the RTL as it stood before
+the rework of tpz_rmd, the transform passes and transposers, the loop path,
+tpz_tree_lanes and the walk that this revision carries, with ``SYN_JOBS=2`` and ``SYN_MEMORY_KB=4800000`` on a machine shared with
 other builds (a load of about 20 on 8 cores). The elaboration ran the same
 flow command and split as ``make synth-elab``, and the blocks were run by
 their own rule in several calls, to finish whole units before tpz_rdo, so

@@ -41,7 +41,8 @@ except where a line below says otherwise.
   pictures, PUSH checks with refusal reasons, picture-done interrupt, two
   banks of firmware-loaded rate tables, and per-picture search settings: the
   depth range, the transform split, strong smoothing, rough list caps and RDO
-  counts per depth, and the two cycle-guard levels
+  counts per depth, and the two cycle-guard limits, with a PUSH refused
+  where the fallback limit cannot hold the largest reserve of a CTU
 - AXI4 read manager with one ID, up to eight bursts outstanding, 4 KB
   splits, CTU-pair row segments and merged contiguous rows, P010 and 8-bit
   planar source at 8 or 10 coded bits, widths and heights in steps of 8,
@@ -55,12 +56,16 @@ except where a line below says otherwise.
   smoothing, 4x4 and 8x8 Hadamard SATD with half SATD for 64x64 and 32x32
   PUs, and a sorted candidate store
 - two RDO lanes at 16 samples per cycle with prediction in all 35 modes,
-  forward and inverse 4x4 DST and 4- to 32-point DCT, quantization over the
+  forward and inverse 4x4 DST and 4- to 32-point DCT with constant products
+  as shift-and-add and the 32-point odd part folded over two beats,
+  quantization over the
   whole QP range of both bit depths, reconstruction, SSE, rate estimates,
   two scratch buffers per lane with commits into the final store, one
   original cache shared by both lanes whose fill of the next CTU overlaps
   the current CTU's jobs, a block path whose double-buffered transposers
-  read chain jobs out ahead of background blocks, with results returned by
+  (64-bit words of four line neighbours in regfile macros) read chain jobs
+  out ahead of background blocks, a chain job taken in the cycle it is
+  offered, with results returned by
   ID in the order they finish, and a 4x4 loop path per lane with a 16-slot
   loop store, references spliced from either lane's earlier reconstructions
   and substituted in the lane, commits from loop slots, chain loop jobs ahead
@@ -70,7 +75,9 @@ except where a line below says otherwise.
   splits at the picture edge, up to three luma candidates per PU, the
   transform split of the first-ranked candidate, five chroma candidates,
   split against unsplit for every CU, a fixed order for every tie, and the
-  nominal count with its two guard levels; NxN PUs run as speculative loop
+  nominal count with its chain and beat parts, against which each CU's full
+  search and transform split are admitted while the count and the reserve
+  of the rest of the CTU stay within their limits; NxN PUs run as speculative loop
   jobs from both candidates of the PU before them, beside the 2Nx2N luma,
   the transform split trial of an 8x8 CU runs as a second loop context, a
   request whose references are still in flight is held and patched from
@@ -108,8 +115,9 @@ testbenches of tpz_fetch, tpz_rmd, tpz_rdo and the RAM wrappers and the
 top-level harness, generates the test pictures with ffmpeg and runs the test
 lists. Each test program ends with a line `N passed, N failed`. A test marked
 as a known failure in its list still runs and is reported, but does not fail
-the run. `make perf` runs the long pictures (1920x1080 and the 3840x2160
-target picture) outside CI, and `make synth` runs synthesis and timing.
+the run. `make perf` runs the long pictures (1280x720, 1920x1080 and 3840x2160,
+among them whole 3840x2160 pictures of noise and of the fractal in range
+{3,4} against the 6,120,000-cycle target) outside CI, and `make synth` runs synthesis and timing.
 
 ## Measured results
 
@@ -118,21 +126,22 @@ build.
 
 | Figure | Value | Target |
 |---|---|---|
-| Model self-tests | 334 passed, 0 failed | `make test-model` |
-| Top-level tests, bit-exact with all three invariants, 200-cycle latency and 10% stalls by default | 64 passed, 0 failed, 7 known failures (the cycle budgets below) | `make test-top` |
+| Model self-tests | 355 passed, 0 failed | `make test-model` |
+| Top-level tests, bit-exact with all three invariants, 200-cycle latency and 10% stalls by default | 71 passed, 0 failed, 15 known failures (the cycle budgets below) | `make test-top` |
 | tpz_rdo unit tests | 49 passed, 0 failed | `make test-rdo` |
 | tpz_rmd unit tests | 14 passed, 0 failed | `make test-rmd` |
 | tpz_fetch unit tests | 17 passed, 0 failed | `make test-fetch` |
 | RAM wrapper tests, behavioural against macro tiling | 18 passed, 0 failed | `make test-ram` |
-| CTU period, 10-bit noise at QP 22, 200-cycle latency and 10% stalls, depths {3,4} / {2,3} / {1,2} / reset range (target 3,000) | mean 5,978 / 5,784 / 4,901 / 6,777, worst 6,206 / 6,042 / 5,121 / 7,089 cycles | `make test-top` (cycles_target_noise_depth34, 23, 12, reset) |
-| Nominal count of the same CTUs | 4,633 / 3,764 / 3,202 / 3,987 | `make test-top` (same tests) |
+| CTU period, 10-bit noise at QP 22, 200-cycle latency and 10% stalls, default guard limits, depths {3,4} / {2,3} / {1,2} / {0,1} / reset range (target 3,000) | mean 6,415 / 8,304 / 6,294 / 4,661 / 7,395, worst 6,605 / 8,689 / 6,432 / 4,762 / 7,700 cycles | `make test-top` (cycles_guard_noise_depth34, 23, 12, 01, cycles_target_noise_reset) |
+| The same on the fractal at QP 27, {3,4} / {2,3} / {1,2} / {0,1} | mean 6,519 / 8,644 / 7,019 / 5,487 cycles | `make test-top` (cycles_guard_mandel_*) |
+| Nominal count of the noise CTUs, and the encoder's real cycles from first job to last result | count 2,596 / 2,590 / 2,564 / 2,432 / 2,432, never above GUARD_FALLBACK; real 6,361 / 8,222 / 6,147 / 4,309 / 6,986 mean | `make test-top` (same tests, tpz_tree_chk) |
 | RDO lane latency of a chain job from the first prediction beat (accept + 4), 4x4 block path / 8x8 / 16x16 / 32x32 (limits 28, 64, 210) | 9 / 28 / 64 / 210 cycles, also behind one or two background blocks of any size, and the same from the first offer | `make test-rdo` (latency_*) |
-| Issue of a dependent job, result taken to job on the lane port (architecture: 2) | at most 2 cycles for every request offered before its result (11,796 in the list), 4 cycles for one offered after it, as chroma blocks and the next 32x32 block of a candidate still are | `make test-top` (tpz_tree_chk, a_issue_delay) |
+| Issue of a dependent job, result taken to job on the lane port (architecture: 2) | at most 2 cycles for every request offered before its result, 4 cycles for one offered after it, as chroma blocks and the next 32x32 block of a candidate still are | `make test-top` (tpz_tree_chk, a_issue_delay) |
 | 4x4 loop turn, first prediction beat of one loop job to that of a job spliced from it (architecture: 9) | 9 cycles, 10 for the second job of a lane's pair, also with blocks predicted on both lanes; asserted on every loop job whose original was loaded when it was taken | `make test-rdo` (loop_chain*) |
 | RDO lane issue interval, 4x4 / 8x8 / 16x16 / 32x32 | 1 / 4 / 16 / 64 cycles | `make test-rdo` |
 | tpz_rmd cycles per CTU with every list at 10, depths {0,1} / {1,2} / {2,3} / {3,4} / 0 to 4 | 2,628 / 2,618 / 2,623 / 2,890 / 6,763 at most | `make test-rmd` (depth_*) |
 | Fetch period per CTU at 200-cycle latency, P010 / 8-bit planar | 1,286 / 1,603 (budget 1,296 / 1,664) | `make test-fetch` (budget_p010, budget_planar8) |
-| Whole design at 2,600 ps, slow corner, before placement, 26 of 35 blocks synthesized (cells, flops, macros, area, worst slack) | 2,716,152 cells, 145,886 flops, 346 macros, 406,759 um2, -163 ps over the linked part; tpz_rmd_pred and 8 blocks of tpz_rdo missing, table per unit in `doc/verification.rst` | `make synth` (steps `synth-elab`, `synth-blocks`, `synth-time`) |
+| Whole design at 2,600 ps, slow corner, before placement, 26 of 35 blocks synthesized, on the RTL before this build's rework of tpz_rmd, the transforms, the loop path, tpz_tree_lanes and the walk (cells, flops, macros, area, worst slack) | 2,716,152 cells, 145,886 flops, 346 macros, 406,759 um2, -163 ps over the linked part; tpz_rmd_pred and 8 blocks of tpz_rdo missing, table per unit in `doc/verification.rst` | `make synth` (steps `synth-elab`, `synth-blocks`, `synth-time`) |
 | Formal proofs, unbounded | 5 of 5 proved | `make formal` |
 | Line / branch coverage of the RTL over the top-level tests | 97.1% / 97.9% | `make coverage` |
 | Test plan cover points hit | 41 of 41, none excluded | `make coverage` |
@@ -143,19 +152,29 @@ build.
 
 Targets not met:
 
-- Target 1 is missed by about two times. On 10-bit noise at QP 22 the
-  CTU period is 4,901 to 6,777 cycles (`make test-top`,
-  cycles_target_noise_*), even though every CTU there reaches both guard
-  levels. At depths 3 and 4 an 8x8 CU took about 150 cycles in a traced
-  run (not a make target), most of them in its two chroma runs, which go one
-  after the other. The reset range is held
-  by tpz_rmd (below). The 1920x1080 picture of `make perf` runs at 6,668
-  cycles per CTU with a mean period of 6,646, bit-exact, and the 3840x2160
-  target picture ran whole at 8,050 cycles per CTU, bit-exact, on an earlier
-  build.
-- The nominal count reads 1.3 to 1.7 times below the real cycles, so the
-  guard does not bound the CTU time. tpz_tree's checker compares the two, but
-  that assertion is switched off, with the reason in its bind file.
+- Target 1 is missed by two to three times. With the default guard limits
+  the CTU period is 4,661 to 8,304 cycles on 10-bit noise at QP 22 and 5,487
+  to 8,644 on the fractal at QP 27 over the four two-depth ranges (`make
+  test-top`, cycles_guard_*, listed as known failures). The best figures of
+  earlier builds were 4,901 to 6,776 on the noise picture. The 1920x1080
+  picture of `make perf` ran at 6,668 cycles per CTU with a mean period of
+  6,646, bit-exact, on the build before this one, and the two 3840x2160
+  pictures of `make perf` (noise and fractal in {3,4}) have not been run to
+  the end on this build.
+- The nominal count never exceeds GUARD_FALLBACK, but the real cycles of the
+  encoder are 1.8 to 3.3 times the count, so the guard does not bound the CTU
+  time yet. tpz_tree's checker compares the two, and that assertion stays
+  switched off, with the reason in its bind file. The count charges the
+  schedule of the specification, which the hardware does not run yet (see
+  Features not built), and it admits full searches and transform splits
+  against that schedule. Ranges {2,3} and {1,2} therefore run more split
+  trials and are slower than under the earlier fixed limits (5,806 and 4,901
+  before).
+- The chain costs of the count (30, 66 and 212 cycles per 8x8, 16x16 and
+  32x32 block) leave out the 4 cycles from a lane's accept to its first
+  prediction beat, so the shortest real chains are 34, 70 and 216. They are
+  to be raised with the specification, the model and the PUSH floor once
+  the nominal check can be switched on.
 - tpz_rmd takes 6,763 cycles per CTU over the whole depth range at the
   largest caps (`make test-rmd`), which the reset settings use until tpz_pre's
   ranges are wired in. Every two-depth range is under 2,900.
@@ -172,12 +191,17 @@ Targets not met:
 
 Features not built yet:
 
-- In tpz_tree: the next 8x8 CU issued from the first-ranked candidate's
-  reconstruction (and its first PU from the 2Nx2N reconstruction) and issued
-  again if another candidate wins, the unsplit hypothesis of a CU beside its
-  children's subtree, chroma beside the next CU's luma, and early requests
-  for chroma blocks and for the next 32x32 block of a 64x64 candidate. The
-  five chroma candidates go in two groups over the free scratch slots.
+- In tpz_tree: the two evaluation contexts (a CU's unsplit hypotheses beside
+  its children's subtree, with scratch per context and the 64x64 transform
+  split decided per 32x32 node), the next CU's first job issued within 2
+  cycles of the result it waits for (today the walk, the finalize and the
+  candidate reads sit between them), chroma of every hypothesis started with
+  its luma and chosen after the luma decision among the winner's legal
+  modes, chroma of a decided CU beside the next CU's luma, the first PU of
+  the next 8x8 CU predicted from the 2Nx2N reconstruction, and early
+  requests for chroma blocks and for the next 32x32 block of a 64x64
+  candidate. The five chroma candidates go in two groups over the free
+  scratch slots.
 - tpz_pre's depth ranges, TU depth limits and seeds are not used, and the
   fast decisions (early RDO skip, RQT early termination) are not built, so
   the search covers the picture's whole depth range. The early skip is
@@ -201,6 +225,26 @@ Known weaknesses:
 - Each transposer bank needs 64 words of 64 bits, exactly the 4,096 bits
   that the RAM wrappers keep in flops, so the bank RAM is 128 words deep and
   half of every transposer macro is unused.
+- The 4x4 loop turn is asserted only on loop jobs whose original was in the
+  loop path's store when the lane took them. Holding background beats while
+  the store loads made the {3,4} period about 100 cycles longer.
+- tpz_rmd is still 410,977 cells (`make synth-unit`), most of them in its
+  predictor and SATD, and tpz_rmd_pred cannot be synthesized by ABC's area
+  script under a 9 GB cap. The eight short 4x4 transforms of the lanes came
+  to 756,360 cells in `make synth`. tpz_tree came to 307,470 cells with its
+  edge maps stubbed (`make synth-unit`), twice an older figure, for a reason
+  not yet looked into.
+- The reworked inverse passes, the transposers in regfile macros and the
+  reworked predictor of the lanes have not been synthesized. The transposer
+  choice rests on the macros' and flops' Liberty areas (4,403 against at
+  least 19,330 um2).
+- The tests cycles_target_noise_depth34, 23 and 12 run the same pictures and
+  settings as cycles_guard_noise_depth34, 23 and 12.
+- The expectations of other_rank_every_size rest on few cases at 16x16 and
+  64x64 (at least 2 and 1, where the model finds 3 and 2), the path counters
+  of the model count only CTUs that reached neither guard limit, and
+  `nxn_under_parent` does not check that the 16x16 parent lies inside the
+  picture.
 - The hold pool makes tpz_tree_lanes 134,600 cells, against 72,000 without
   it (`make synth-unit`, +571 ps), and tpz_tree_pool alone takes 65,800 of
   them. tpz_rdo_lane is 691 lines, most of them port connections.

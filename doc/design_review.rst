@@ -227,7 +227,7 @@ now states a lane latency per block size.
        (algorithm specification, Nominal count and cycle guard)
      - the nominal count is checked against the model in every top-level
        test; the assertion in tpz_tree's checker against measured cycles is
-       switched off, because real cycles are 1.3 to 1.7 times the count
+       switched off, because real cycles are 1.8 to 3.3 times the count
 
 Review of the first full-search build
 -------------------------------------
@@ -254,9 +254,9 @@ count of the specification.
      - two evaluation contexts, the parent's unsplit hypotheses beside its
        children's subtree, the split comparison waiting for both; the count
        charges the longer of the two
-     - ``make test-top``: ``cycles_guard_noise_*`` and
-       ``cycles_guard_mandel_*`` in every two-depth range with the nominal
-       check on
+     - planned: the two contexts are not built yet; ``make test-top`` runs
+       ``cycles_guard_noise_*`` and ``cycles_guard_mandel_*`` in every
+       two-depth range as known failures of their budget
    * - 22
      - Chroma ran after the luma decision in two groups, so an 8x8 CU in
        range {3,4} took about 150 cycles, 135 of them chroma, against 41
@@ -264,8 +264,9 @@ count of the specification.
      - chroma starts with its hypothesis' luma; chroma blocks of 4x4 and 8x8
        run every distinct mode from the CU's start, larger ones the
        first-ranked mode's five and the winner's new modes after the decision
-     - ``cycles_guard_*_depth34``; ``other_rank_every_size``, where a
-       candidate other than the first-ranked wins at every CU size
+     - planned: chroma still follows the luma decision in the hardware;
+       ``other_rank_every_size``, where a candidate other than the
+       first-ranked wins at every CU size, is bit-exact
    * - 23
      - The nominal count read 1.3 to 1.7 times below the real cycles, so the
        guard bounded nothing and its check was off
@@ -273,8 +274,10 @@ count of the specification.
      - every cost derived from the schedule as scheduled, with a chain part
        and a lane-beat part (algorithm specification, Nominal count and
        cycle guard)
-     - the nominal check of ``tpz_tree_chk`` in every top-level test and in
-       ``make perf``
+     - the count of every CTU is checked bit for bit against the model in
+       every top-level test; the nominal check of ``tpz_tree_chk`` against
+       real cycles is planned and stays off while real cycles are 1.8 to 3.3
+       times the count
    * - 24
      - A fixed fallback limit does not bound the CTU, because the fallbacks
        of the rest of the CTU still add up after it: range {3,4} ended at a
@@ -292,7 +295,9 @@ count of the specification.
      - the loop path reads a small original store of its own, loaded ahead
        for the CU being coded
      - ``make test-rdo``: the loop turn asserted in ``tpz_rdo_chk`` on every
-       loop job, with block traffic on both lanes
+       loop job whose original is in the loop path's store when the lane
+       takes it, with block traffic on both lanes
+       (``loop_chain_beside_traffic_*``)
    * - 26
      - The loop turn is 10 cycles, not 9, when the second-issued branch wins
      - minor
@@ -316,7 +321,8 @@ count of the specification.
      - an exit cost of 8 cycles in every CU with an NxN hypothesis and in
        the lowest legal fallback limit
      - ``loop_handover_depth24_mandel`` and
-       ``loop_handover_whole_range_saddle`` with the nominal check on
+       ``loop_handover_whole_range_saddle``, bit-exact with the count checked
+       against the model; the nominal check against real cycles is planned
    * - 29
      - One best and current pair per lane cannot hold two contexts and their
        chroma, and a 64x64 split trial had no buffer
@@ -324,14 +330,15 @@ count of the specification.
      - scratch per context and component, and the transform split of a
        64x64 candidate decided per 32x32 node
      - ``unsplit_wins_depth01`` and ``unsplit_wins_depth12``, where the
-       parent wins, bit-exact
+       parent wins, bit-exact on the serial walk; the per-context scratch is
+       planned
    * - 30
      - The chroma re-run after a luma decision sat on the chain uncharged
      - serious
      - chroma up to 8x8 blocks runs every mode up front, and the re-run of
        larger chroma is charged as always taken
-     - nominal check in ``cycles_guard_*_depth12`` and
-       ``cycles_guard_*_depth01``
+     - the count of ``cycles_guard_*_depth12`` and ``cycles_guard_*_depth01``
+       checked against the model; the nominal check is planned
    * - 31
      - Limit registers could be set so that the guard cannot hold the count
        at the limit

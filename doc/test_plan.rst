@@ -416,108 +416,115 @@ Test                                    What it checks
 Results
 -------
 
-The guard of the algorithm specification (Nominal count and cycle guard) now
-admits work against a reserve, and the reset value of ``PIC_GUARD`` is
-``0x0A280A28``. The model and the harness follow it, and the RTL does not
-yet. Against the RTL of this build every top-level test fails (``make
-test-top``, 85 tests failed and the same-streams check of the two
-``latency*`` tests passed), because ``PIC_GUARD`` reads its old reset value
-and the count of every statistics beat is the old count. In a run of the list on a harness build that skipped those
-two comparisons (not a make target), the 25 tests with both limits at 65,535
-or with the split limit alone (``guard_split_only``) passed, so the RTL
-matches the model there in everything but the count. Every test whose CTUs
-meet a guard limit differed in the flags of the statistics beat or in
-decisions, and ``apb_errors`` in the reasons of the new refusals.
+The table below is a run of the top-level list on the current build, five
+tests at a time, with the default guard limits of 2,600 unless a picture names
+others (``make test-top``, 71 passed and 0 failed with the same-streams check
+of the two ``latency*`` tests, and 15 known failures). Its wall times are only
+a guide, because other builds shared the machine. Every test that compares
+streams is bit-exact with all three invariants and the harness's own checks,
+every count stays within the picture's GUARD_FALLBACK, and the two
+``latency*`` tests give identical streams. The fifteen cycle tests fail only
+their 3,000-cycle budgets and are listed as known failures. A dash means the
+test has no two CTUs of one picture in a row.
 
-The table below is a run of the top-level list on an earlier build, before the
-reserve, four tests at a time on a shared machine, so its wall times are only a
-guide. Every test that compares streams is bit-exact with all three invariants
-and the harness's own checks, and the two ``latency*`` tests give identical
-streams. The seven ``cycles_*`` tests fail only their 3,000-cycle budgets and
-are listed as known failures. A dash means the test has no two CTUs of one
-picture in a row.
+===========================================  ======  ====  ======  ======  ===========
+Test                                         Result  Wall  Cycles  Period      Nominal
+                                                      (s)    /CTU             max/mean
+===========================================  ======  ====  ======  ======  ===========
+``one_ctu_p010_bd10_qp32``                   PASS      13  18,190       -  2,432/2,432
+``one_ctu_planar8_bd8_qp22``                 PASS      14  19,416       -  2,432/2,432
+``flat_p010_bd8_qp27``                       PASS      12  17,541       -  2,432/2,432
+``two_wide_planar8_bd8_qp27``                PASS      16  12,405   7,415  2,432/2,432
+``one_wide_p010_bd8_qp37``                   PASS      21  13,033   8,526  2,432/2,432
+``mid_ctu_planar8_bd10_qp22``                PASS      43   8,086   6,474  2,598/2,065
+``mid_ctu_p010_bd10_qp51``                   PASS      38   8,127   6,530  2,598/2,065
+``noise_p010_bd10_qp22``                     PASS     151   7,980   7,594  2,600/2,445
+``noise_planar8_bd8_qp0``                    PASS      12  18,930       -  2,432/2,432
+``cellauto_planar8_bd8_stride4k``            PASS      26  10,195   7,085  2,432/2,432
+``gradients_720p_stripe_p010_bd10_qp27``     PASS     155   5,754   5,414  2,432/1,624
+``back_to_back``                             PASS      82   8,179   6,591  2,598/2,248
+``one_ctu_pictures``                         PASS      46   8,969       -  2,432/2,432
+``ring_reuse``                               PASS      83   8,335   6,362  2,598/2,206
+``apb_errors``                               PASS      52   8,838       -  2,432/2,432
+``latency20_seed1``                          PASS      60   7,868   6,842  2,598/2,187
+``latency200_seed2``                         PASS      56   7,922   6,827  2,598/2,187
+``reset_mid_traffic``                        PASS      44   8,608   6,440  2,598/2,106
+``ring_full_one_ctu``                        PASS     221  16,334       -  2,432/2,432
+``cycles_noise_depth34``                     KNOWN     30   7,472   6,415  2,596/2,596
+``cycles_noise_depth23``                     KNOWN     41   9,273   8,304  2,590/2,590
+``cycles_noise_depth12``                     KNOWN     37   7,242   6,294  2,564/2,564
+``second_candidate_64x64``                   PASS      43   5,177   4,702  2,432/2,432
+``flat_ties_mid``                            PASS      79   5,704   5,040  3,072/1,785
+``noise_clip_planar8_bd10_qp22``             PASS      29   6,841   5,585  2,596/2,035
+``edge_200x120_mandel_p010_bd10_qp32``       PASS      33   7,845   6,142  2,588/1,972
+``edge_200x120_noise_planar8_bd8_qp22``      PASS      35   6,356   4,946  2,594/2,033
+``edge_200x120_mid_p010_bd8_qp37``           PASS      19   4,464   3,685  2,596/2,035
+``edge_1080p_stripe_mandel_p010_bd10_qp27``  PASS     287   7,404   7,202  2,588/2,510
+``tu_split_on``                              PASS      25   6,158   4,952  2,564/1,774
+``tu_split_off``                             PASS      28   4,906   3,741  1,728/1,162
+``guard_not_reached``                        PASS      30  12,457  10,750  3,136/3,136
+``guard_split_only``                         PASS      23  10,549   8,845  2,240/2,240
+``guard_both``                               PASS      24   8,985   7,266  2,128/2,128
+``search_settings_back_to_back``             PASS      85   5,814   4,675  3,072/1,959
+``cycles_target_noise_reset``                KNOWN     41   8,862   7,395  2,432/2,432
+``cycles_target_noise_depth34``              KNOWN     35   7,472   6,415  2,596/2,596
+``cycles_target_noise_depth23``              KNOWN     42   9,273   8,304  2,590/2,590
+``cycles_target_noise_depth12``              KNOWN     37   7,242   6,294  2,564/2,564
+``other_rank_every_size``                    PASS      37   4,709   3,943  2,432/2,012
+``chroma34_depth24``                         PASS      60  15,692  14,200  3,264/3,264
+``unsplit_wins_depth01``                     PASS      45   5,222   4,728  2,432/2,432
+``unsplit_wins_depth12``                     PASS      55   7,342   6,864  2,816/2,816
+``loop_handover_depth24_mandel``             PASS      80  16,248  15,022  3,264/3,264
+``loop_handover_whole_range_saddle``         PASS     107  21,756  20,471  6,556/6,556
+``guard_floor_limits``                       PASS      47   5,832   5,177  3,072/1,990
+``cycles_guard_noise_depth34``               KNOWN     39   7,472   6,415  2,596/2,596
+``cycles_guard_noise_depth23``               KNOWN     46   9,273   8,304  2,590/2,590
+``cycles_guard_noise_depth12``               KNOWN     36   7,242   6,294  2,564/2,564
+``cycles_guard_noise_depth01``               KNOWN     31   5,629   4,661  2,432/2,432
+``cycles_guard_mandel_depth34``              KNOWN     38   7,549   6,519  2,596/2,596
+``cycles_guard_mandel_depth23``              KNOWN     49   9,651   8,644  2,590/2,590
+``cycles_guard_mandel_depth12``              KNOWN     40   8,019   7,019  2,564/2,564
+``cycles_guard_mandel_depth01``              KNOWN     33   6,453   5,487  2,432/2,432
+``random_mixed_seed101``                     PASS      30   6,507   4,907  3,072/2,181
+``random_mixed_seed102``                     PASS      28   5,800   3,638  3,376/1,816
+``random_mixed_seed103``                     PASS      37   6,756   4,582  3,136/2,482
+``random_mixed_seed104``                     PASS      26   6,794   3,963  3,072/2,496
+``random_spec33_seed201``                    PASS      23   4,638   3,275  3,072/2,160
+``random_spec33_seed202``                    PASS      24   4,642   2,350  3,072/2,184
+``random_spec33_seed203``                    PASS      22   4,830   2,186  2,596/1,742
+``random_spec44_seed301``                    PASS      28   5,288   2,800  3,072/2,172
+``random_spec44_seed302``                    PASS      32   6,286   4,756  3,072/2,640
+``random_spec44_seed303``                    PASS      32   5,942   4,460  3,072/2,640
+``random_flat_seed401``                      PASS      24   4,444   2,678  3,072/1,998
+``random_flat_seed402``                      PASS      19   3,953   2,272  3,072/1,508
+``tu_split_depth33_rdo2``                    PASS       7  10,562       -  3,072/3,072
+``nxn_spec_stripes_p010_bd10_qp22``          PASS      28  11,291   9,506  3,072/3,072
+``nxn_spec_stripes_planar8_bd8_qp37``        PASS      25  11,010   9,479  3,072/3,072
+``nxn_only_stripes_p010_bd8_qp30``           PASS      19   7,805   6,334  3,072/3,072
+``nxn_edge_stripes_planar8_bd10_qp45``       PASS      41   7,739   6,364  3,072/2,250
+``nxn_guard_stripes_p010_bd10_qp27``         PASS      39   7,403   6,431  2,596/2,596
+``split8_stripes_p010_bd10_qp27``            PASS      29  12,064  10,457  3,136/3,136
+``split8_stripes_planar8_bd8_qp17``          PASS      19   6,813   5,534  3,072/3,072
+``split8_rdo1_stripes_planar8_bd10_qp32``    PASS      27  11,258   9,787  3,136/3,136
+``split8_stripes_p010_bd8_qp12``             PASS      15   7,039   5,577  3,072/3,072
+``split8_off_stripes_p010_bd8_qp37``         PASS      26  10,230   8,529  2,240/2,240
+``split8_off_stripes_planar8_bd10_qp22``     PASS      18   6,814   5,613  2,176/2,176
+``speculation_one_ctu``                      PASS      14  10,931       -  3,072/3,072
+``speculation_back_to_back``                 PASS      42   9,130   8,368  3,136/3,090
+``random_stripes34_seed901``                 PASS      37   7,443   6,129  3,072/2,976
+``random_stripes23_seed902``                 PASS      39   8,073   5,739  2,912/2,286
+``random_init_seed3``                        PASS      13  18,190       -  2,432/2,432
+``random_init_seed11``                       PASS       8  11,366       -  2,596/2,596
+``random_init_seed17``                       PASS      10   8,506       -  3,072/3,072
+===========================================  ======  ====  ======  ======  ===========
 
-===========================================  ======  =====  ======  ======  =============
-Test                                         Result   Wall  Cycles  Period  Nominal
-                                                       (s)    /CTU          max/mean
-===========================================  ======  =====  ======  ======  =============
-``one_ctu_p010_bd10_qp32``                   PASS        4  16,205       -  3,987/3,987
-``one_ctu_planar8_bd8_qp22``                 PASS        4  17,359       -  3,987/3,987
-``flat_p010_bd8_qp27``                       PASS        4  15,638       -  3,987/3,987
-``two_wide_planar8_bd8_qp27``                PASS        6  11,117   6,813  3,987/3,987
-``one_wide_p010_bd8_qp37``                   PASS        6  11,611   7,390  3,987/3,987
-``mid_ctu_planar8_bd10_qp22``                PASS       15   6,332   4,745  3,987/3,346
-``mid_ctu_p010_bd10_qp51``                   PASS       15   6,418   4,885  3,987/3,346
-``noise_p010_bd10_qp22``                     PASS       47   6,435   6,060  3,987/3,675
-``noise_planar8_bd8_qp0``                    PASS        5  16,574       -  3,987/3,987
-``cellauto_planar8_bd8_stride4k``            PASS       10   9,477   6,686  3,987/3,987
-``gradients_720p_stripe_p010_bd10_qp27``     PASS       57   5,392   5,088  3,987/3,226
-``back_to_back``                             PASS       31   6,839   5,248  3,987/3,666
-``one_ctu_pictures``                         PASS       16   8,065       -  3,987/3,987
-``ring_reuse``                               PASS       21   6,824   4,796  3,987/3,592
-``apb_errors``                               PASS       16   7,787       -  3,987/3,987
-``latency20_seed1``                          PASS       20   6,369   5,285  3,987/3,559
-``latency200_seed2``                         PASS       20   6,424   5,274  3,987/3,559
-``reset_mid_traffic``                        PASS       16   6,927   4,773  3,987/3,417
-``ring_full_one_ctu``                        PASS       92  16,207       -  3,987/3,987
-``cycles_noise_depth34``                     KNOWN      13   7,023   5,978  4,633/4,633
-``cycles_noise_depth23``                     KNOWN      12   6,768   5,784  3,764/3,764
-``cycles_noise_depth12``                     KNOWN      12   5,837   4,901  3,202/3,202
-``second_candidate_64x64``                   PASS       20   4,947   4,450  3,010/3,010
-``flat_ties_mid``                            PASS       25   4,673   4,074  4,160/2,551
-``noise_clip_planar8_bd10_qp22``             PASS       11   5,730   4,399  4,633/3,544
-``edge_200x120_mandel_p010_bd10_qp32``       PASS       14   6,500   4,913  3,987/3,158
-``edge_200x120_noise_planar8_bd8_qp22``      PASS       12   5,869   4,510  3,964/2,990
-``edge_200x120_mid_p010_bd8_qp37``           PASS        9   4,440   3,658  3,284/2,421
-``edge_1080p_stripe_mandel_p010_bd10_qp27``  PASS       93   5,972   5,784  3,987/3,930
-``tu_split_on``                              PASS       11   5,413   4,315  3,202/2,431
-``tu_split_off``                             PASS        9   4,855   3,709  2,880/2,005
-``guard_not_reached``                        PASS       15  12,516  10,808  6,080/6,080
-``guard_split_only``                         PASS       10  10,622   8,896  4,814/4,814
-``guard_both``                               PASS        4   4,386   2,685  2,114/2,114
-``search_settings_back_to_back``             PASS       32   5,077   4,051  4,633/2,816
-``cycles_target_noise_reset``                KNOWN      16   8,090   6,777  3,987/3,987
-``cycles_target_noise_depth34``              KNOWN      12   7,023   5,978  4,633/4,633
-``cycles_target_noise_depth23``              KNOWN      14   6,768   5,784  3,764/3,764
-``cycles_target_noise_depth12``              KNOWN      10   5,837   4,901  3,202/3,202
-``random_mixed_seed101``                     PASS       12   6,507   4,907  4,736/3,623
-``random_mixed_seed102``                     PASS       11   5,500   3,422  5,952/2,969
-``random_mixed_seed103``                     PASS       12   5,572   3,395  6,080/3,589
-``random_mixed_seed104``                     PASS        9   5,861   3,166  7,168/3,694
-``random_spec33_seed201``                    PASS        9   4,704   3,280  3,392/2,502
-``random_spec33_seed202``                    PASS        9   4,638   2,346  3,392/2,412
-``random_spec33_seed203``                    PASS        7   4,713   2,117  3,284/2,323
-``random_spec44_seed301``                    PASS       11   5,288   2,800  4,160/2,941
-``random_spec44_seed302``                    PASS       11   6,286   4,756  4,160/3,575
-``random_spec44_seed303``                    PASS       13   5,877   4,460  4,160/3,575
-``random_flat_seed401``                      PASS        8   4,163   2,686  4,160/2,706
-``random_flat_seed402``                      PASS        8   3,948   2,266  4,160/1,993
-``tu_split_depth33_rdo2``                    PASS        3  10,555       -  3,392/3,392
-``nxn_spec_stripes_p010_bd10_qp22``          PASS       13  11,058   9,273  7,168/7,168
-``nxn_spec_stripes_planar8_bd8_qp37``        PASS       12  10,779   9,244  7,168/7,168
-``nxn_only_stripes_p010_bd8_qp30``           PASS        8   7,805   6,334  4,160/4,160
-``nxn_edge_stripes_planar8_bd10_qp45``       PASS       17   7,572   6,206  7,168/5,250
-``nxn_guard_stripes_p010_bd10_qp27``         PASS       15   6,840   5,874  4,633/4,633
-``split8_stripes_p010_bd10_qp27``            PASS       14  12,122  10,514  6,080/6,080
-``split8_stripes_planar8_bd8_qp17``          PASS        8   6,875   5,598  3,392/3,392
-``split8_rdo1_stripes_planar8_bd10_qp32``    PASS       12  11,258   9,787  6,080/6,080
-``split8_stripes_p010_bd8_qp12``             PASS        8   7,097   5,634  3,392/3,392
-``split8_off_stripes_p010_bd8_qp37``         PASS       12  10,230   8,529  4,736/4,736
-``split8_off_stripes_planar8_bd10_qp22``     PASS        7   6,814   5,613  3,008/3,008
-``speculation_one_ctu``                      PASS        6  10,846       -  7,168/5,280
-``speculation_back_to_back``                 PASS       16   9,078   8,294  7,168/5,349
-``random_stripes34_seed901``                 PASS       15   7,034   5,709  7,168/6,944
-``random_stripes23_seed902``                 PASS       12   5,973   3,705  5,384/3,306
-``random_init_seed3``                        PASS        4  16,205       -  3,987/3,987
-``random_init_seed11``                       PASS        3  11,269       -  3,284/3,284
-``random_init_seed17``                       PASS        5   8,539       -  4,160/3,776
-===========================================  ======  =====  ======  ======  =============
+In the cycle tests the encoder's real cycles from a CTU's first job to its
+last result are 1.8 to 3.3 times the nominal count of the same CTUs
+(``tpz_tree_chk`` prints both in each log), so the nominal count does not
+bound the real cycles yet.
 
-In the cycle tests the measured period is 1.3 to 1.7 times the nominal count
-of the same CTUs, so the nominal count does not bound the real cycles yet.
-
-``make perf`` ran ``edge_1080p_mandel_p010_bd10_qp27`` whole on the current
-build in 1,013 seconds, bit-exact, at 6,668 cycles per CTU with a mean period
+``make perf`` ran ``edge_1080p_mandel_p010_bd10_qp27`` whole on the build
+before this one in 1,013 seconds, bit-exact, at 6,668 cycles per CTU with a mean period
 of 6,646 and a worst of 8,869 cycles, so it fails its budget alone. The 2160p
 target picture ran whole on an earlier build, before the rework of the
 encoder's schedule, bit-exact, at 8,050 cycles per CTU and 16,422,569 cycles

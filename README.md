@@ -143,10 +143,10 @@ build.
 | Fetch period per CTU at 200-cycle latency, P010 / 8-bit planar | 1,286 / 1,603 (budget 1,296 / 1,664) | `make test-fetch` (budget_p010, budget_planar8) |
 | Whole design at 2,600 ps, slow corner, before placement, 26 of 35 blocks synthesized, on the RTL before this build's rework of tpz_rmd, the transforms, the loop path, tpz_tree_lanes and the walk (cells, flops, macros, area, worst slack) | 2,716,152 cells, 145,886 flops, 346 macros, 406,759 um2, -163 ps over the linked part; tpz_rmd_pred and 8 blocks of tpz_rdo missing, table per unit in `doc/verification.rst` | `make synth` (steps `synth-elab`, `synth-blocks`, `synth-time`) |
 | Formal proofs, unbounded | 5 of 5 proved | `make formal` |
-| Line / branch coverage of the RTL over the top-level tests | 97.1% / 97.9% | `make coverage` |
-| Test plan cover points hit | 41 of 41, none excluded | `make coverage` |
+| Line / branch coverage of the RTL over the top-level tests | 97.4% / 97.7% | `make coverage` |
+| Test plan cover points hit | 39 of 39, none excluded | `make coverage` |
 | Mutants of tpz_ctl, tpz_fetch, tpz_rmd, tpz_rdo, tpz_tree and tpz_out (26 rows) | 22 killed (6 of them by bounded formal checks), 2 proved equivalent by eqy (2, 30), 2 waived (17, 37) | `make mutants` |
-| Whole CI run (`.ci/run`) in a fresh clone with an empty HOME | 16 minutes on 8 cores (checks 351 s, formal 25 s, mutants 563 s), 522 passed and 0 failed over every test program; 65 minutes on 2 cores on an earlier build | |
+| Whole CI run (`.ci/run`) in a fresh clone with an empty HOME | 36 minutes on 8 cores beside one other build (checks 857 s, formal 31 s, mutants 1,254 s), 555 passed and 0 failed over every test program; 65 minutes on 2 cores on an earlier, smaller build | |
 
 ## Known issues
 
@@ -238,6 +238,11 @@ Known weaknesses:
   reworked predictor of the lanes have not been synthesized. The transposer
   choice rests on the macros' and flops' Liberty areas (4,403 against at
   least 19,330 um2).
+- `.ci/run` took 36 minutes on 8 cores, over the half hour it aims at, and
+  has not been run on 2 cores on this build, where it will take well over an
+  hour. Most of it goes to the top-level list with coverage and to the mutant
+  rows that run test-top-quick and test-rdo (about 6 and 7 minutes each on 8
+  cores).
 - The tests cycles_target_noise_depth34, 23 and 12 run the same pictures and
   settings as cycles_guard_noise_depth34, 23 and 12.
 - The expectations of other_rank_every_size rest on few cases at 16x16 and

@@ -8,6 +8,7 @@ foreach netlist $::env(TPZ_NETLISTS) {
 link_design tpz_top
 read_sdc $::env(TPZ_SDC)
 
+source [file join [file dirname [info script]] path_reports.tcl]
 set report_dir $::env(TPZ_REPORT_DIR)
 set path_count 10
 
@@ -43,44 +44,7 @@ if {![llength $path_ends]} {
 
 # A later search frees these path ends, so the worst slack is taken now
 set worst_slack [get_property [lindex $path_ends 0] slack]
-set report [open $report_dir/paths.rpt w]
-puts $report [format "%-9s %-55s %s" slack startpoint endpoint]
-foreach path_end $path_ends {
-  puts $report [format "%-9.1f %-55s %s" [get_property $path_end slack] \
-                  [get_full_name [get_property $path_end startpoint]] \
-                  [get_full_name [get_property $path_end endpoint]]]
-}
-close $report
-
-# Worst path into each register bus. The ten worst paths often all end on one
-# bus, so this shows the next problems as well.
-proc bus_of {name} {
-  regsub {\[[0-9]+\].*$} $name {} name
-  regsub {\$_.*$} $name {} name
-  return $name
-}
-set bus_ends [find_timing_paths -path_delay max -to $endpoints \
-                -group_path_count 3000 -endpoint_path_count 1 -sort_by_slack]
-set buses [dict create]
-set report [open $report_dir/buses.rpt w]
-puts $report [format "%-9s %-55s %s" slack "startpoint bus" "endpoint bus"]
-foreach path_end $bus_ends {
-  set bus [bus_of [get_full_name [get_property $path_end endpoint]]]
-  if {[dict exists $buses $bus]} {
-    continue
-  }
-  dict set buses $bus 1
-  puts $report [format "%-9.1f %-55s %s" [get_property $path_end slack] \
-                  [bus_of [get_full_name [get_property $path_end startpoint]]] $bus]
-  if {[dict size $buses] >= 25} {
-    break
-  }
-}
-close $report
-
-report_checks -path_delay max -to $endpoints -group_path_count $path_count \
-  -endpoint_path_count 1 -fields {fanout cap slew} -digits 1 > $report_dir/timing.rpt
-report_tns > $report_dir/tns.rpt
+write_path_reports $path_ends $endpoints $report_dir $path_count
 
 # Worst slack of the whole design and by block of the endpoint, written last
 # so a run that stops early leaves no slack file

@@ -2,6 +2,7 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
 
+source [file join [file dirname [info script]] path_reports.tcl]
 set report_dir $::env(TPZ_REPORT_DIR)
 file mkdir $report_dir
 set path_count 10
@@ -58,44 +59,7 @@ if {[llength $path_ends]} {
   set worst_slack [format %.1f [get_property [lindex $path_ends 0] slack]]
 }
 
-set report [open $report_dir/paths.rpt w]
-puts $report [format "%-9s %-55s %s" slack startpoint endpoint]
-foreach path_end $path_ends {
-  puts $report [format "%-9.1f %-55s %s" [get_property $path_end slack] \
-                  [get_full_name [get_property $path_end startpoint]] \
-                  [get_full_name [get_property $path_end endpoint]]]
-}
-close $report
-
-# Worst path into each register bus. The ten worst paths often all end on one
-# bus, so this shows the next problems as well.
-proc bus_of {name} {
-  regsub {\[[0-9]+\].*$} $name {} name
-  regsub {\$_.*$} $name {} name
-  return $name
-}
-set bus_ends [find_timing_paths -path_delay max -to $endpoints \
-                -group_path_count 3000 -endpoint_path_count 1 -sort_by_slack]
-set buses [dict create]
-set report [open $report_dir/buses.rpt w]
-puts $report [format "%-9s %-55s %s" slack "startpoint bus" "endpoint bus"]
-foreach path_end $bus_ends {
-  set bus [bus_of [get_full_name [get_property $path_end endpoint]]]
-  if {[dict exists $buses $bus]} {
-    continue
-  }
-  dict set buses $bus 1
-  puts $report [format "%-9.1f %-55s %s" [get_property $path_end slack] \
-                  [bus_of [get_full_name [get_property $path_end startpoint]]] $bus]
-  if {[dict size $buses] >= 25} {
-    break
-  }
-}
-close $report
-
-report_checks -path_delay max -to $endpoints -group_path_count $path_count \
-  -endpoint_path_count 1 -fields {fanout cap slew} -digits 1 > $report_dir/timing.rpt
-report_tns > $report_dir/tns.rpt
+write_path_reports $path_ends $endpoints $report_dir $path_count
 
 # Worst slack by unit of the endpoint
 set unit_slack [dict create]

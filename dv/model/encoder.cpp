@@ -85,6 +85,7 @@ struct CodingUnit {
   std::vector<CodedBlock> blocks;
   uint64_t distortion = 0;
   uint64_t rate = 0;
+  CuPath path;
 };
 
 // Distortion and rate of one side of a decision
@@ -254,6 +255,7 @@ CtuPackets PictureEncoder::encode_ctu(int ctu_x, int ctu_y, bool last) {
   std::vector<uint64_t> beats{header_beat};
   for (const CodingUnit& cu : outcome.cus) {
     emit_cu(cu, beats);
+    packets.paths.push_back(cu.path);
     packets.distortion += cu.distortion;
     rate += cu_rate(tables_, cu);
   }
@@ -378,6 +380,11 @@ Outcome PictureEncoder::decide_cu(int x, int y, int depth, const NominalCost& re
       state_.restore(keep);
     }
   }
+  unsplit.path.full_search = has_unsplit && !fallback;
+  unsplit.path.split_explored = explores_split;
+  unsplit.path.tu_split_tried = try_split;
+  unsplit.path.nxn_tried = has_nxn && !(fallback && has_2nx2n);
+  unsplit.path.has_2nx2n = has_2nx2n;
   if (has_unsplit && flag_coded) {
     unsplit.split_flags.push_back(false);
     unsplit.rate += tables_.cost[kSplitCu0];

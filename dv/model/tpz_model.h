@@ -43,6 +43,15 @@ struct Beat {
   uint8_t user;
 };
 
+// How the search reached one coded CU, in the order of the CU records
+struct CuPath {
+  bool full_search = false;     // admitted against GUARD_FALLBACK, every kept candidate coded
+  bool split_explored = false;  // its split was coded beside it and lost
+  bool tu_split_tried = false;  // the first-ranked candidate tried the transform split
+  bool nxn_tried = false;       // 8x8 CU whose NxN hypothesis was coded
+  bool has_2nx2n = false;       // 2Nx2N hypothesis coded, beside NxN or alone
+};
+
 struct CtuPackets {
   int cx, cy;
   std::vector<Beat> syn, rec;
@@ -57,6 +66,9 @@ struct CtuPackets {
   // Both parts of the count at the end of the CTU
   uint32_t chain_count = 0;
   uint32_t beat_count = 0;
+
+  // One entry per CU record
+  std::vector<CuPath> paths;
 };
 
 using MemRead = std::function<uint8_t(uint64_t addr)>;

@@ -927,6 +927,16 @@ void test_guard_levels() {
   }
   check(fallback_ok, "fallback CUs code 2Nx2N with their first candidate and the derived chroma mode");
   check(full_search_seen, "admitted CUs take NxN, another candidate or another chroma mode");
+
+  // Path records: CUs 0 to 29 searched in full with both hypotheses, the rest 2Nx2N alone
+  bool paths_ok = ctu.paths.size() == records.cus.size();
+  for (size_t index = 0; paths_ok && index < ctu.paths.size(); ++index) {
+    const CuPath& path = ctu.paths[index];
+    const bool full = index < 30;
+    paths_ok = path.full_search == full && path.nxn_tried == full && path.has_2nx2n && !path.split_explored &&
+               !path.tu_split_tried;
+  }
+  check(paths_ok, "path records follow the fallback from CU 30 on");
   check(encoded.decoded, "decode path across the fallback");
 }
 

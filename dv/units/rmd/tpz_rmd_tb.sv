@@ -72,6 +72,9 @@ module tpz_rmd_tb
   tpz_ctu_if ctu_out ();
   tpz_cand_rd_if cand_rd ();
 
+  // tpz_rmd does not read the guard limits, so they keep their reset values
+  localparam logic [15:0] GuardReset = 16'h0A28;
+
   // Ring entries
   cfg_t entry;
 
@@ -90,8 +93,8 @@ module tpz_rmd_tb
     entry.strong_smooth = cfg_strong_smooth;
     entry.rmd_cap = cfg_rmd_cap;
     entry.rdo_count = cfg_rdo_count;
-    entry.guard_split = 16'd2400;
-    entry.guard_fallback = 16'd2700;
+    entry.guard_split = GuardReset;
+    entry.guard_fallback = GuardReset;
   end
 
   tpz_cfg_loader u_cfg_loader (

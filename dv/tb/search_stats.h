@@ -14,8 +14,8 @@
 
 namespace tb {
 
-// Counts over the CUs of every CTU that reached neither guard level, where the encoder ran every
-// hypothesis the settings allow
+// Counts over every CTU. A counter that needs a hypothesis to have run counts only the CUs whose
+// path record says it ran, so CUs that took the fallback never count as a search that was made.
 struct SearchStats {
   int nxn_cus = 0;
   int nxn_pu_rank[tpz::kMaxRdoCount] = {};
@@ -32,6 +32,21 @@ struct SearchStats {
   int unsplit_won = 0;
   int nxn_under_parent = 0;
   int mixed_ctus = 0;
+
+  // Chroma modes that only the luma winner makes legal
+  int later_chroma[4] = {};
+  int nxn_chroma_dm = 0;
+  int later_chroma_right = 0;
+  int later_chroma_bottom = 0;
+  int nxn_chroma_dm_right = 0;
+  int nxn_chroma_dm_bottom = 0;
+
+  // CTUs counted and those that reached a guard level
+  int ctus = 0;
+  int guarded_ctus = 0;
+
+  // Each chroma case as a line naming the CU, so a failing test can point at it
+  std::vector<std::string> chroma_cases;
 
   // Named counters for --expect-min
   std::map<std::string, int> named() const {
@@ -51,7 +66,17 @@ struct SearchStats {
             {"chroma34", chroma34},
             {"unsplit_won", unsplit_won},
             {"nxn_under_parent", nxn_under_parent},
-            {"mixed_ctus", mixed_ctus}};
+            {"mixed_ctus", mixed_ctus},
+            {"later_chroma8", later_chroma[0]},
+            {"later_chroma16", later_chroma[1]},
+            {"later_chroma32", later_chroma[2]},
+            {"later_chroma64", later_chroma[3]},
+            {"nxn_chroma_dm", nxn_chroma_dm},
+            {"later_chroma_right", later_chroma_right},
+            {"later_chroma_bottom", later_chroma_bottom},
+            {"nxn_chroma_dm_right", nxn_chroma_dm_right},
+            {"nxn_chroma_dm_bottom", nxn_chroma_dm_bottom},
+            {"guarded_ctus", guarded_ctus}};
   }
 
   void add(const SearchStats& other) {
@@ -64,27 +89,58 @@ struct SearchStats {
     split8_trials += other.split8_trials;
     split8_won += other.split8_won;
     split8_other_rank += other.split8_other_rank;
-    for (int size = 0; size < 4; ++size) other_rank[size] += other.other_rank[size];
+    for (int size = 0; size < 4; ++size) {
+      other_rank[size] += other.other_rank[size];
+      later_chroma[size] += other.later_chroma[size];
+    }
     chroma34 += other.chroma34;
     unsplit_won += other.unsplit_won;
     nxn_under_parent += other.nxn_under_parent;
     mixed_ctus += other.mixed_ctus;
+    nxn_chroma_dm += other.nxn_chroma_dm;
+    later_chroma_right += other.later_chroma_right;
+    later_chroma_bottom += other.later_chroma_bottom;
+    nxn_chroma_dm_right += other.nxn_chroma_dm_right;
+    nxn_chroma_dm_bottom += other.nxn_chroma_dm_bottom;
+    ctus += other.ctus;
+    guarded_ctus += other.guarded_ctus;
+    chroma_cases.insert(chroma_cases.end(), other.chroma_cases.begin(), other.chroma_cases.end());
   }
 
   std::string text() const {
-    char line[640];
+    char line[1024];
     std::snprintf(line, sizeof line,
-                  "NxN CUs %d, PUs on the first candidate %d and the second %d, rank changes %d in "
-                  "%d mixed CUs, 2Nx2N over NxN %d, 8x8 split trials %d won %d, other rank %d, "
-                  "later candidates at 8x8 to 64x64 %d/%d/%d/%d, chroma 34 %d, unsplit over split "
-                  "%d, NxN with 16x16 in range %d, CTUs of NxN and larger CUs %d",
-                  nxn_cus, nxn_pu_rank[0], nxn_pu_rank[1], nxn_switches, nxn_mixed_cus, nxn_lost,
-                  split8_trials, split8_won, split8_other_rank, other_rank[0], other_rank[1],
-                  other_rank[2], other_rank[3], chroma34, unsplit_won, nxn_under_parent,
-                  mixed_ctus);
+                  "over %d CTUs, %d of them with a guard level reached: NxN CUs %d, PUs on the "
+                  "first candidate %d and the second %d, rank changes %d in %d mixed CUs, 2Nx2N "
+                  "over NxN %d, 8x8 split trials %d won %d, other rank %d, later candidates at 8x8 "
+                  "to 64x64 %d/%d/%d/%d, chroma 34 %d, unsplit over split %d, NxN under an inside "
+                  "16x16 parent %d, CTUs of NxN and larger CUs %d, chroma legal only for a later "
+                  "winner at 8x8 to 64x64 %d/%d/%d/%d, at the right edge %d, at the bottom edge %d, "
+                  "NxN derived chroma off the 2Nx2N list %d, at the right edge %d, at the bottom "
+                  "edge %d",
+                  ctus, guarded_ctus, nxn_cus, nxn_pu_rank[0], nxn_pu_rank[1], nxn_switches,
+                  nxn_mixed_cus, nxn_lost, split8_trials, split8_won, split8_other_rank,
+                  other_rank[0], other_rank[1], other_rank[2], other_rank[3], chroma34,
+                  unsplit_won, nxn_under_parent, mixed_ctus, later_chroma[0], later_chroma[1],
+                  later_chroma[2], later_chroma[3], later_chroma_right, later_chroma_bottom,
+                  nxn_chroma_dm, nxn_chroma_dm_right, nxn_chroma_dm_bottom);
     return line;
   }
 };
+
+// Chroma mode of intra_chroma_pred_mode 0 to 4 under a luma mode, candidates 0 to 3 being planar,
+// 26, 10 and DC with the one equal to the luma mode replaced by 34
+inline int chroma_of(int index, int luma) {
+  const int list[4] = {0, 26, 10, 1};
+  if (index == 4) return luma;
+  return list[index] == luma ? 34 : list[index];
+}
+
+inline bool chroma_legal(int chroma, int luma) {
+  for (int index = 0; index <= 4; ++index)
+    if (chroma_of(index, luma) == chroma) return true;
+  return false;
+}
 
 inline int store_rank(const tpz::RoughPu& pu, int mode) {
   for (int rank = 0; rank < pu.count; ++rank)
@@ -92,42 +148,93 @@ inline int store_rank(const tpz::RoughPu& pu, int mode) {
   return -1;
 }
 
-// One CTU of the model's syntax, its CU modes already rebuilt in CTU order
+inline std::string case_line(const char* kind, const CuRecord& cu, int luma, int rank,
+                             const tpz::RoughPu& entry, int chroma) {
+  std::string list;
+  for (int other = 0; other < entry.count; ++other)
+    list += (other ? "," : "") + std::to_string(entry.modes[size_t(other)]);
+  char line[200];
+  std::snprintf(line, sizeof line,
+                "%s, CU at (%d,%d) size %d, luma %d rank %d of {%s}, chroma index %d mode %d",
+                kind, cu.x, cu.y, 1 << cu.log2_size, luma, rank, list.c_str(), cu.chroma_index,
+                chroma);
+  return line;
+}
+
+// One CTU of the model's syntax, its CU modes already rebuilt in CTU order, with the model's path
+// record of every CU
 inline SearchStats search_stats(const SyntaxView& view,
                                 const std::vector<std::array<int, 4>>& pu_modes,
-                                const tpz::RoughCtu& rough, const SearchSettings& search) {
+                                const std::vector<tpz::CuPath>& paths, const tpz::RoughCtu& rough,
+                                const SearchSettings& search, int ctu_x, int ctu_y, int width,
+                                int height) {
   SearchStats stats;
-  if (view.split_guard || view.fallback_guard) return stats;
+  stats.ctus = 1;
+  stats.guarded_ctus = view.split_guard || view.fallback_guard;
+  if (paths.size() != view.cus.size() || pu_modes.size() != view.cus.size())
+    throw std::logic_error("path records and CU records differ in number");
 
   bool has_nxn = false;
   bool has_large = false;
-  for (size_t i = 0; i < view.cus.size() && i < pu_modes.size(); ++i) {
+  for (size_t i = 0; i < view.cus.size(); ++i) {
     const CuRecord& cu = view.cus[i];
+    const tpz::CuPath& path = paths[i];
     const int depth = 6 - cu.log2_size;
+    const int size = 1 << cu.log2_size;
+    const bool right = 64 * ctu_x + cu.x + size == width;
+    const bool bottom = 64 * ctu_y + cu.y + size == height;
+    const int luma = pu_modes[i][0];
+    const int chroma = chroma_of(cu.chroma_index, luma);
     has_nxn = has_nxn || cu.nxn;
     has_large = has_large || cu.log2_size > 3;
 
     // Chroma candidate 0 to 3 equal to the luma mode, so coded as 34
-    const int chroma_list[4] = {0, 26, 10, 1};
-    if (cu.chroma_index < 4 && pu_modes[i][0] == chroma_list[cu.chroma_index]) ++stats.chroma34;
+    if (cu.chroma_index < 4 && chroma == 34) ++stats.chroma34;
 
     if (!cu.nxn) {
       const tpz::RoughPu& entry = rough.pus[size_t(tpz::pu_index(depth, cu.x, cu.y))];
-      int rank = store_rank(entry, pu_modes[i][0]);
+      int rank = store_rank(entry, luma);
       if (rank < 0) throw std::logic_error("2Nx2N mode missing from its store entry");
       stats.other_rank[cu.log2_size - 3] += rank > 0;
 
+      // A later candidate won with a chroma mode that no other candidate of the entry allows
+      bool only_winner = rank > 0 && path.full_search;
+      for (int other = 0; other < entry.count && only_winner; ++other)
+        only_winner = other == rank || !chroma_legal(chroma, entry.modes[size_t(other)]);
+      stats.later_chroma[cu.log2_size - 3] += only_winner;
+      stats.later_chroma_right += only_winner && right;
+      stats.later_chroma_bottom += only_winner && bottom;
+      if (only_winner)
+        stats.chroma_cases.push_back(case_line("later winner", cu, luma, rank, entry, chroma));
+
       // The split was explored beside this CU and lost
-      stats.unsplit_won += depth >= search.depth_min && depth < search.depth_max && depth < 3;
+      stats.unsplit_won += path.split_explored;
     }
 
-    // NxN CUs in a range with 16x16 CUs, where the loop hands over to the 16x16 decision
-    if (cu.nxn && search.depth_min <= 2) ++stats.nxn_under_parent;
+    // NxN CUs below a 16x16 CU inside the picture with a 2Nx2N hypothesis, where the 4x4 loop
+    // hands over to the 16x16 decision
+    if (cu.nxn && search.depth_min <= 2) {
+      const int parent_x = 64 * ctu_x + (cu.x & ~15), parent_y = 64 * ctu_y + (cu.y & ~15);
+      stats.nxn_under_parent += parent_x + 16 <= width && parent_y + 16 <= height;
+    }
     if (cu.log2_size != 3) continue;
 
     // NxN PUs by rank in their store entries
     if (cu.nxn) {
       ++stats.nxn_cus;
+      if (!path.full_search) continue;
+
+      // PU 0's derived chroma mode, which no 2Nx2N candidate of the CU had as its luma mode
+      if (path.has_2nx2n && cu.chroma_index == 4) {
+        const tpz::RoughPu& entry = rough.pus[size_t(tpz::pu_index(3, cu.x, cu.y))];
+        const bool off_list = store_rank(entry, luma) < 0;
+        stats.nxn_chroma_dm += off_list;
+        stats.nxn_chroma_dm_right += off_list && right;
+        stats.nxn_chroma_dm_bottom += off_list && bottom;
+        if (off_list)
+          stats.chroma_cases.push_back(case_line("NxN PU 0", cu, luma, -1, entry, chroma));
+      }
+
       int previous = -1;
       bool mixed = false;
       for (int pu = 0; pu < 4; ++pu) {
@@ -147,13 +254,13 @@ inline SearchStats search_stats(const SyntaxView& view,
     }
 
     // 2Nx2N at 8x8 after the NxN PUs ran, or with the transform split trial
-    if (search.depth_max == 4) {
+    if (path.nxn_tried) {
       ++stats.nxn_lost;
-    } else if (search.tu_split) {
+    } else if (path.tu_split_tried) {
       ++stats.split8_trials;
       stats.split8_won += cu.root_split;
       const tpz::RoughPu& entry = rough.pus[size_t(tpz::pu_index(3, cu.x, cu.y))];
-      stats.split8_other_rank += store_rank(entry, pu_modes[i][0]) > 0;
+      stats.split8_other_rank += store_rank(entry, luma) > 0;
     }
   }
   stats.mixed_ctus += has_nxn && has_large;

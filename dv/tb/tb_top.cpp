@@ -822,7 +822,14 @@ void Harness::count_search_paths(PictureRun& run, const std::vector<tpz::RoughCt
     std::vector<std::array<int, 4>> pu_modes;
     modes.decode(view.cus, int(k) % columns, int(k) / columns, &pu_modes);
     try {
-      run.search_stats.add(tb::search_stats(view, pu_modes, rough[k], run.spec.search));
+      tb::SearchStats stats = tb::search_stats(view, pu_modes, run.expected[k].paths, rough[k],
+                                               run.spec.search, int(k) % columns, int(k) / columns,
+                                               int(run.spec.width), int(run.spec.height));
+      char where[64];
+      std::snprintf(where, sizeof where, "picture 0x%04x CTU (%d,%d) ", run.config.pic_id,
+                    int(k) % columns, int(k) / columns);
+      for (std::string& line : stats.chroma_cases) line = where + line;
+      run.search_stats.add(stats);
     } catch (const std::exception& failure) {
       error("model picture 0x%04x CTU %zu: %s", run.config.pic_id, k, failure.what());
     }
@@ -1016,6 +1023,11 @@ void Harness::summarize() {
     tb::SearchStats total;
     for (const PictureRun& run : runs_) total.add(run.search_stats);
     std::printf("measure: %s\n", total.text().c_str());
+    bool chroma_expected = false;
+    for (const auto& expectation : options_.expect_min)
+      chroma_expected = chroma_expected || expectation.first.find("chroma_") != std::string::npos;
+    if (chroma_expected)
+      for (const std::string& line : total.chroma_cases) std::printf("model case: %s\n", line.c_str());
     std::map<std::string, int> counts = total.named();
     for (const auto& [name, least] : options_.expect_min)
       if (counts.at(name) < least)

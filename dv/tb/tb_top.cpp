@@ -1025,7 +1025,8 @@ void Harness::summarize() {
     std::printf("measure: %s\n", total.text().c_str());
     bool chroma_expected = false;
     for (const auto& expectation : options_.expect_min)
-      chroma_expected = chroma_expected || expectation.first.find("chroma_") != std::string::npos;
+      chroma_expected = chroma_expected || expectation.first.rfind("later_chroma", 0) == 0 ||
+                        expectation.first.rfind("nxn_chroma", 0) == 0;
     if (chroma_expected)
       for (const std::string& line : total.chroma_cases) std::printf("model case: %s\n", line.c_str());
     std::map<std::string, int> counts = total.named();

@@ -138,7 +138,10 @@ Test                                    What it shows
 ``cycles_target_noise_*``               target 1 at an explicit 200-cycle
                                         latency and 10% stalls, reset settings
                                         and the three ranges, cycles/CTU and
-                                        period held to 3,000
+                                        period held to 3,000 (the three ranges
+                                        code the same streams as the
+                                        ``cycles_guard_noise_*`` tests, which
+                                        hold the worst period instead)
 ``cycles_guard_noise_depth*``,          target 1 per CTU under the default
 ``cycles_guard_mandel_depth*``          guard limits in {3,4}, {2,3}, {1,2}
                                         and {0,1}, on 10-bit noise at QP 22
@@ -146,15 +149,24 @@ Test                                    What it shows
                                         (its lower 256x128), every
                                         steady-state period held to 3,000
 ``other_rank_every_size``               a candidate other than the first wins
-                                        at 8x8, 16x16, 32x32 and 64x64
+                                        at 8x8, 16x16, 32x32 and 64x64, at
+                                        least 10, 6, 5 and 3 times
 ``chroma34_depth24``                    chroma mode 34 wins where the luma
                                         winner is planar, 26, 10 or DC
 ``unsplit_wins_depth01``, ``12``        the unsplit CU beats its split in
                                         {0,1} and {1,2}
-``loop_handover_depth24_mandel``,       NxN CUs in ranges with 16x16 CUs, so
-``loop_handover_whole_range_saddle``    the 4x4 loop hands over to the 16x16
-                                        decision, in CTUs that mix NxN with
-                                        larger CUs
+``loop_handover_depth24_mandel``,       NxN CUs under a 16x16 CU inside the
+``loop_handover_whole_range_saddle``    picture, so the 4x4 loop hands over to
+                                        the 16x16 decision, in CTUs that mix
+                                        NxN with larger CUs
+``chroma_later_winner_every_size``      a later candidate wins at 8x8 to 64x64
+                                        with a chroma mode that no other
+                                        candidate of its store entry allows
+``chroma_nxn_derived_mode``             NxN wins with the derived chroma mode
+                                        of a PU 0 mode that no 2Nx2N candidate
+                                        of the CU has
+``chroma_edges_*``                      both chroma cases in CUs on the right
+                                        and bottom edges of 120x120 pictures
 ``random_mixed_*``,                     random settings, sizes and formats
 ``random_spec33_*``,                    (see below), the next three pinned to
 ``random_spec44_*``, ``random_flat_*``  depth 3 or 4 with the transform split,
@@ -223,15 +235,19 @@ in 10-bit luma, with the angle ``a`` a multiple of pi/8 that changes from one
 {3,4}, about a third of the NxN PUs keep the second candidate, and in {2,3}
 the 8x8 transform split wins about half of its trials. ``--expect-min
 NAME=N[,NAME=N...]`` fails a test when the model's decisions take a path
-fewer than ``N`` times, counted over the CTUs that reached neither guard
-level, so a change of the search rules cannot remove the case unnoticed.
+fewer than ``N`` times, so a change of the search rules cannot remove the case
+unnoticed. The counts cover every CTU. The model returns a path record with
+every CU (full search or fallback, split explored, transform split tried, NxN
+coded), and a counter that needs a hypothesis to have run counts only the CUs
+whose record says it ran. The summary line gives the CTUs counted and how many
+of them reached a guard level.
 
 =====================  ========================================================
 Counter                8x8 CUs or PUs counted
 =====================  ========================================================
 ``nxn_cus``            CUs coded as NxN
-``nxn_first``,         NxN PUs that kept the first or the second entry of
-``nxn_second``         their candidate store entry
+``nxn_first``,         NxN PUs of fully searched CUs that kept the first or
+``nxn_second``         the second entry of their candidate store entry
 ``nxn_switches``       NxN PUs whose rank differs from the PU before them
 ``nxn_mixed``          NxN CUs with at least one such PU
 ``nxn_lost``           CUs where 2Nx2N beat NxN after the PUs ran
@@ -249,15 +265,27 @@ Counter                CUs counted
 ``other_rank64``       entry of their candidate store entry
 ``chroma34``           CUs with chroma index 0 to 3 whose candidate equals
                        the luma mode, so chroma mode 34 is coded
-``unsplit_won``        2Nx2N CUs whose split was explored and lost (depth at
-                       least ``DEPTH_MIN``, below ``DEPTH_MAX`` and below 3)
-``nxn_under_parent``   NxN CUs in a range with 16x16 CUs (``DEPTH_MIN`` at
-                       most 2)
+``unsplit_won``        2Nx2N CUs whose split was explored and lost
+``nxn_under_parent``   NxN CUs whose 16x16 parent lies inside the picture
+                       and has a 2Nx2N hypothesis (``DEPTH_MIN`` at most 2)
 ``mixed_ctus``         CTUs with an NxN CU and a CU of 16x16 or larger
+``later_chroma8`` to   fully searched 2Nx2N CUs of 8x8 to 64x64 whose winner
+``later_chroma64``     is not the first entry of their store entry and whose
+                       chroma mode no other candidate of that entry allows
+``nxn_chroma_dm``      fully searched NxN CUs with chroma index 4 whose PU 0
+                       mode is none of the 2Nx2N candidates of the CU
+``*_right``,           the same two cases in CUs whose right or bottom side
+``*_bottom``           is the picture's edge
+``guarded_ctus``       CTUs that reached either guard level
 =====================  ========================================================
 
-The counts of each test are in ``dv/tests/cases/speculation_stripes.txt`` and
-``dv/tests/cases/search_paths.txt``.
+With a chroma counter named, the harness also prints every counted CU with
+its CTU, modes and chroma choice, which names the CU to look at when the
+streams differ there.
+
+The counts of each test are in ``dv/tests/cases/speculation_stripes.txt``,
+``dv/tests/cases/search_paths.txt`` and
+``dv/tests/cases/chroma_after_luma.txt``.
 
 Seeds 104, 203 and 303 join ``random_mixed_*``, ``random_spec33_*`` and
 ``random_spec44_*``, and ``random_init_seed17`` (the stripes in {4,4} and

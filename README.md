@@ -126,7 +126,7 @@ build.
 
 | Figure | Value | Target |
 |---|---|---|
-| Model self-tests | 355 passed, 0 failed | `make test-model` |
+| Model self-tests | 356 passed, 0 failed | `make test-model` |
 | Top-level tests, bit-exact with all three invariants, 200-cycle latency and 10% stalls by default | 71 passed, 0 failed, 15 known failures (the cycle budgets below) | `make test-top` |
 | tpz_rdo unit tests | 49 passed, 0 failed | `make test-rdo` |
 | tpz_rmd unit tests | 14 passed, 0 failed | `make test-rmd` |
@@ -243,13 +243,18 @@ Known weaknesses:
   hour. Most of it goes to the top-level list with coverage and to the mutant
   rows that run test-top-quick and test-rdo (about 6 and 7 minutes each on 8
   cores).
-- The tests cycles_target_noise_depth34, 23 and 12 run the same pictures and
-  settings as cycles_guard_noise_depth34, 23 and 12.
-- The expectations of other_rank_every_size rest on few cases at 16x16 and
-  64x64 (at least 2 and 1, where the model finds 3 and 2), the path counters
-  of the model count only CTUs that reached neither guard limit, and
-  `nxn_under_parent` does not check that the 16x16 parent lies inside the
-  picture.
+- The tests cycles_target_noise_depth34, 23 and 12 code the same streams as
+  cycles_guard_noise_depth34, 23 and 12 and hold a different figure of the
+  same runs (cycles per CTU from PUSH against the worst period), so about two
+  minutes of the list simulate the same pictures twice.
+- The path counters of `--expect-min` take which hypotheses ran from the
+  model's own path record of each CU, which nothing outside the model checks.
+- The chroma tests rest on windows chosen with the model. A 64x64 CU whose
+  chroma mode only a later luma winner allows was found only in one-CTU
+  pictures in {0,0}, one per picture, so chroma_later_winner_every_size has
+  three. The edge counters count every CU on the picture's right or bottom
+  edge, also where that edge is a CTU boundary, and only the two
+  chroma_edges tests place the edge inside a CTU.
 - The hold pool makes tpz_tree_lanes 134,600 cells, against 72,000 without
   it (`make synth-unit`, +571 ps), and tpz_tree_pool alone takes 65,800 of
   them. tpz_rdo_lane is 691 lines, most of them port connections.

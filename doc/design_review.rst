@@ -266,7 +266,8 @@ count of the specification.
        first-ranked mode's five and the winner's new modes after the decision
      - planned: chroma still follows the luma decision in the hardware;
        ``other_rank_every_size``, where a candidate other than the
-       first-ranked wins at every CU size, is bit-exact
+       first-ranked wins at every CU size, is bit-exact, and the
+       ``chroma_*`` tests hold chroma modes that only the winner allows
    * - 23
      - The nominal count read 1.3 to 1.7 times below the real cycles, so the
        guard bounded nothing and its check was off
@@ -313,7 +314,10 @@ count of the specification.
      - the J of every chroma mode is kept and the mode is chosen after the
        luma decision among the winner's legal modes
      - ``other_rank_every_size``; ``chroma34_depth24``, where mode 34 wins
-       behind a luma winner in planar, 26, 10 or DC
+       behind a luma winner in planar, 26, 10 or DC;
+       ``chroma_later_winner_every_size``, ``chroma_nxn_derived_mode`` and
+       ``chroma_edges_*``, where the chosen chroma mode is legal only for a
+       later luma winner or for the NxN PU 0 mode, also at picture edges
    * - 28
      - The count fell below real time where the 4x4 loop hands over to work
        that waits for the 2Nx2N/NxN decision

@@ -446,9 +446,12 @@ Results
 
 The table below is a run of the top-level list on the current build, five
 tests at a time, with the default guard limits of 2,600 unless a picture names
-others (``make test-top``, 71 passed and 0 failed with the same-streams check
-of the two ``latency*`` tests, and 15 known failures). Its wall times are only
-a guide, because other builds shared the machine. Every test that compares
+others (``make test-top``, 75 passed and 0 failed with the same-streams check
+of the two ``latency*`` tests, and 15 known failures). The rows of
+``other_rank_every_size`` and the four ``chroma_*`` tests come from a later run
+of the whole list two tests at a time, whose cycle figures for every other
+test are the same as below. Its wall times are only a guide, because other
+builds shared the machine. Every test that compares
 streams is bit-exact with all three invariants and the harness's own checks,
 every count stays within the picture's GUARD_FALLBACK, and the two
 ``latency*`` tests give identical streams. The fifteen cycle tests fail only
@@ -498,12 +501,16 @@ Test                                         Result  Wall  Cycles  Period      N
 ``cycles_target_noise_depth34``              KNOWN     35   7,472   6,415  2,596/2,596
 ``cycles_target_noise_depth23``              KNOWN     42   9,273   8,304  2,590/2,590
 ``cycles_target_noise_depth12``              KNOWN     37   7,242   6,294  2,564/2,564
-``other_rank_every_size``                    PASS      37   4,709   3,943  2,432/2,012
+``other_rank_every_size``                    PASS     138   4,639   4,022  2,816/1,985
 ``chroma34_depth24``                         PASS      60  15,692  14,200  3,264/3,264
 ``unsplit_wins_depth01``                     PASS      45   5,222   4,728  2,432/2,432
 ``unsplit_wins_depth12``                     PASS      55   7,342   6,864  2,816/2,816
 ``loop_handover_depth24_mandel``             PASS      80  16,248  15,022  3,264/3,264
 ``loop_handover_whole_range_saddle``         PASS     107  21,756  20,471  6,556/6,556
+``chroma_later_winner_every_size``           PASS      37   5,731   6,768  3,072/2,095
+``chroma_nxn_derived_mode``                  PASS      29  13,786       -  3,072/3,072
+``chroma_edges_p010_bd10_qp22``              PASS      92  17,901  13,239  6,556/4,249
+``chroma_edges_planar8_bd8_qp32``            PASS      83  14,718  12,926  3,264/2,781
 ``guard_floor_limits``                       PASS      47   5,832   5,177  3,072/1,990
 ``cycles_guard_noise_depth34``               KNOWN     39   7,472   6,415  2,596/2,596
 ``cycles_guard_noise_depth23``               KNOWN     46   9,273   8,304  2,590/2,590

@@ -127,7 +127,7 @@ build.
 | Figure | Value | Target |
 |---|---|---|
 | Model self-tests | 356 passed, 0 failed | `make test-model` |
-| Top-level tests, bit-exact with all three invariants, 200-cycle latency and 10% stalls by default | 71 passed, 0 failed, 15 known failures (the cycle budgets below) | `make test-top` |
+| Top-level tests, bit-exact with all three invariants, 200-cycle latency and 10% stalls by default | 75 passed, 0 failed, 15 known failures (the cycle budgets below) | `make test-top` |
 | tpz_rdo unit tests | 49 passed, 0 failed | `make test-rdo` |
 | tpz_rmd unit tests | 14 passed, 0 failed | `make test-rmd` |
 | tpz_fetch unit tests | 17 passed, 0 failed | `make test-fetch` |

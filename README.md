@@ -252,9 +252,12 @@ Known weaknesses:
 - The chroma tests rest on windows chosen with the model. A 64x64 CU whose
   chroma mode only a later luma winner allows was found only in one-CTU
   pictures in {0,0}, one per picture, so chroma_later_winner_every_size has
-  three. The edge counters count every CU on the picture's right or bottom
-  edge, also where that edge is a CTU boundary, and only the two
-  chroma_edges tests place the edge inside a CTU.
+  three, each of them mode 34 winning over mode 2 with its derived chroma
+  mode. Chroma mode 34 in place of the winner's own mode occurs once over all
+  the chroma tests (an 8x8 CU of chroma_nxn_derived_mode), and no counter
+  holds that case on its own. The edge counters count every CU on the
+  picture's right or bottom edge, also where that edge is a CTU boundary, and
+  only the two chroma_edges tests place the edge inside a CTU.
 - The hold pool makes tpz_tree_lanes 134,600 cells, against 72,000 without
   it (`make synth-unit`, +571 ps), and tpz_tree_pool alone takes 65,800 of
   them. tpz_rdo_lane is 691 lines, most of them port connections.

@@ -213,7 +213,8 @@ def test_verdict(output):
 
 
 def run_test(work, row, timeout, jobs):
-    make = ["make", "-C", str(work), "BUILD=build", f"JOBS={jobs}", f"TEST_JOBS={jobs}"]
+    # The first failed check decides the row, so the rest of its list is not run
+    make = ["make", "-C", str(work), "BUILD=build", f"JOBS={jobs}", f"TEST_JOBS={jobs}", "TEST_FLAGS=--stop-on-fail"]
     with (work / "run.log").open("w") as log:
         try:
             build = subprocess.run(make + [BUILD_OF[row["test"]]], stdout=log, stderr=subprocess.STDOUT,

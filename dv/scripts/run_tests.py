@@ -9,6 +9,7 @@ import re
 import shlex
 import subprocess
 import sys
+import threading
 import time
 
 HASH_LINE = re.compile(r"^stream hash syn ([0-9a-f]+) rec ([0-9a-f]+)$", re.M)
@@ -38,7 +39,30 @@ def parse_list(path, build):
     return tests
 
 
-def run_one(test, log_dir, default_timeout, coverage_dir):
+# Set under --stop-on-fail once a test has failed on its own verdict
+STOP = threading.Event()
+
+
+def execute(argv, log, timeout):
+    # The child is polled, so a stop ends it as well as its time-out does
+    start = time.monotonic()
+    try:
+        process = subprocess.Popen(argv, stdout=log, stderr=subprocess.STDOUT)
+    except OSError as failure:
+        return -1, f"cannot run: {failure}"
+    while True:
+        try:
+            code = process.wait(timeout=1)
+            return code, None if code == 0 else f"exit code {code}"
+        except subprocess.TimeoutExpired:
+            pass
+        if STOP.is_set() or time.monotonic() - start > timeout:
+            process.kill()
+            process.wait()
+            return -1, "stopped" if STOP.is_set() else f"timed out after {timeout:.0f} s"
+
+
+def run_one(test, log_dir, default_timeout, coverage_dir, stop_on_fail):
     start = time.monotonic()
     log_path = os.path.join(log_dir, test["name"] + ".log")
     timeout = test["timeout"] or default_timeout
@@ -48,15 +72,10 @@ def run_one(test, log_dir, default_timeout, coverage_dir):
         argv = argv + [f"+verilator+coverage+file+{os.path.join(coverage_dir, test['name'])}.dat"]
     # Output goes straight to the log, so a long run can be followed while it works
     with open(log_path, "w") as log:
-        try:
-            result = subprocess.run(argv, stdout=log, stderr=subprocess.STDOUT,
-                                    timeout=timeout)
-            code = result.returncode
-            reason = None if code == 0 else f"exit code {code}"
-        except subprocess.TimeoutExpired:
-            code, reason = -1, f"timed out after {timeout:.0f} s"
-        except OSError as failure:
-            code, reason = -1, f"cannot run: {failure}"
+        if STOP.is_set():
+            code, reason = -1, "stopped"
+        else:
+            code, reason = execute(argv, log, timeout)
     with open(log_path, errors="replace") as log:
         output = log.read()
 
@@ -65,7 +84,7 @@ def run_one(test, log_dir, default_timeout, coverage_dir):
         reason = "no PASS line"
     match = HASH_LINE.search(output)
     measures = [m.group(2) for m in MEASURE_LINE.finditer(output)]
-    return {
+    result = {
         "code": code,
         "measures": measures,
         "test": test,
@@ -76,12 +95,20 @@ def run_one(test, log_dir, default_timeout, coverage_dir):
         "output": output,
         "log": log_path,
     }
+    if stop_on_fail and own_verdict(result) and (not test["known"] or hides_error(result)):
+        STOP.set()
+    return result
 
 
 # A test known to miss its cycle budget must still be bit-exact, so any other error fails it. The
 # top-level harness exits with 3 when the budgets are its only errors.
 def hides_error(result):
     return result["test"]["known"] == "cycle-budget" and result["code"] != 3
+
+
+# A failed check or the cycle watchdog, as against a time-out, a crash or a program that did not start
+def own_verdict(result):
+    return result["code"] > 0 or result["reason"] == "no PASS line"
 
 
 def main():
@@ -94,6 +121,8 @@ def main():
     parser.add_argument("--set", default="test", help="run the tests of this set= only")
     parser.add_argument("--logs", help="log folder, build/logs by default")
     parser.add_argument("--coverage", help="folder for one Verilator coverage file per test")
+    parser.add_argument("--stop-on-fail", action="store_true",
+                        help="end the run after the first test that fails a check, as a mutant run needs")
     args = parser.parse_args()
 
     tests = []
@@ -108,17 +137,21 @@ def main():
     # Tests with a longer time-out start first, so a long picture does not start last and hold up
     # the whole list. Results are still printed in list order.
     order = sorted(range(len(tests)), key=lambda i: -(tests[i]["timeout"] or 0))
-    passed = failed = known = 0
+    passed = failed = known = stopped = 0
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = [None] * len(tests)
         for i in order:
-            futures[i] = pool.submit(run_one, tests[i], log_dir, args.timeout, args.coverage)
+            futures[i] = pool.submit(run_one, tests[i], log_dir, args.timeout, args.coverage,
+                                     args.stop_on_fail)
         for future in futures:
             result = future.result()
             results.append(result)
             name = result["test"]["name"]
-            if result["passed"]:
+            if result["reason"] == "stopped":
+                stopped += 1
+                print(f"STOPPED {name} ({result['seconds']:.1f} s) after an earlier failure", flush=True)
+            elif result["passed"]:
                 passed += 1
                 note = ", listed as a known failure" if result["test"]["known"] else ""
                 print(f"PASS {name} ({result['seconds']:.1f} s{note})", flush=True)
@@ -147,6 +180,8 @@ def main():
         if result["test"]["same"]:
             groups.setdefault(result["test"]["same"], []).append(result)
     for group, members in sorted(groups.items()):
+        if any(m["reason"] == "stopped" for m in members):
+            continue
         hashes = {m["hash"] for m in members}
         names = ", ".join(m["test"]["name"] for m in members)
         # Each member is judged on its own above, so only the hashes count here
@@ -158,8 +193,14 @@ def main():
             detail = "; ".join(f"{m['test']['name']} {m['hash']}" for m in members)
             print(f"FAIL same-streams {group}: {detail}")
 
+    # Longest tests first, to show where the time of the list goes
+    longest = sorted((r for r in results if r["reason"] != "stopped"), key=lambda r: -r["seconds"])[:5]
+    print("longest: " + ", ".join(f"{r['test']['name']} {r['seconds']:.0f} s" for r in longest))
+    print(f"summed test time: {sum(r['seconds'] for r in results):.0f} s on {args.jobs} jobs")
     if known:
         print(f"{known} known failures, each listed in the README")
+    if stopped:
+        print(f"{stopped} tests stopped after the first failure")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed or not tests else 0
 

@@ -7,6 +7,9 @@ TOP_MODEL_INC ?= $(CURDIR)/dv/model
 TOP_TB_RTL_F ?= -f $(RTL_F) -f $(CHK_F)
 TEST_JOBS ?= $(JOBS)
 
+# Extra arguments of run_tests.py for every test list, such as --stop-on-fail in mutant runs
+TEST_FLAGS ?=
+
 # The generated model is large, so -O1 keeps the C++ build to a few minutes on two cores
 # for a small loss of simulation speed
 TOP_TB_FLAGS := --cc --exe --build -j $(JOBS) --assert -Wno-fatal \
@@ -33,7 +36,7 @@ define top_run
 $(if $(filter $(BUILD),$(TOP_RUN_BUILD)),,ln -sfn $(abspath $(BUILD))/pics $(TOP_RUN_BUILD)/pics)
 $(if $(2),rm -rf $(2))
 python3 dv/scripts/run_tests.py --build $(TOP_RUN_BUILD) --logs $(1) --jobs $(TEST_JOBS) \
-	$(if $(2),--coverage $(2)) $(3)
+	$(if $(2),--coverage $(2)) $(TEST_FLAGS) $(3)
 endef
 
 .PHONY: test-top test-top-quick top-tb pictures perf

@@ -29,7 +29,7 @@ endef
 # $(call unit_tb_run,folder,jobs,test list)
 define unit_tb_run
 python3 dv/scripts/run_tests.py --build $(BUILD) --logs $(1)/logs \
-	--jobs $(2) --timeout 300 $(3)
+	--jobs $(2) --timeout 300 $(TEST_FLAGS) $(3)
 endef
 
 # Variables and rules of the unit testbench of tpz_$(1), with variables named $(2)_TB_*

@@ -24,4 +24,4 @@ TEST_JOBS ?= $(JOBS)
 
 test-fetch: $(FETCH_TB_BIN)
 	python3 dv/scripts/run_tests.py --build $(BUILD) --logs $(FETCH_TB_DIR)/logs \
-		--jobs $(TEST_JOBS) dv/tests/fetch_tests.txt
+		--jobs $(TEST_JOBS) $(TEST_FLAGS) dv/tests/fetch_tests.txt

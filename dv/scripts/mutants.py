@@ -364,6 +364,16 @@ def run(units, ids, timeout, cores):
     if not chosen:
         sys.exit("no mutant chosen")
 
+    # With ccache, the unmutated testbenches are built first on every core, so that each row
+    # compiles only the files of its model that the mutant changed
+    if os.environ.get("OBJCACHE") == "ccache":
+        start = time.monotonic()
+        builds = sorted({BUILD_OF[row["test"]] for row in chosen if row["test"] in BUILD_OF})
+        subprocess.run(["make", "-C", str(ROOT), f"BUILD={BUILD}", f"JOBS={cores}", f"RDO_TB_JOBS={cores}",
+                        f"RMD_TB_JOBS={cores}"] + builds, check=True,
+                       stdout=subprocess.DEVNULL, env=CHILD_ENV)
+        print(f"unmutated builds ({', '.join(builds)}): {time.monotonic() - start:.0f} s", flush=True)
+
     # Two cores per row, as many rows at once as the cores allow
     parallel = max(1, cores // 2)
     jobs = max(1, cores // parallel)

@@ -12,8 +12,8 @@ TEST_FLAGS ?=
 
 # The generated model is large, so -O1 keeps the C++ build to a few minutes on two cores
 # for a small loss of simulation speed
-TOP_TB_FLAGS := --cc --exe --build -j $(JOBS) --assert -Wno-fatal \
-	--x-assign unique --x-initial unique -O3 \
+TOP_TB_FLAGS = --cc --exe --build -j $(JOBS) --assert -Wno-fatal \
+	--x-assign unique --x-initial unique -O3 $(VERILATOR_GROUPS) \
 	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 # Coverage build

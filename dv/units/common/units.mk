@@ -13,11 +13,16 @@ unit_tb_deps = $(wildcard dv/model/*.h rtl/pkg/*.sv rtl/if/*.sv rtl/mem/*.sv rtl
 # minutes there on the larger units. The per-cycle code and the testbench keep -O2.
 UNIT_TB_OPT := -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2"
 
+# Verilator joins its C++ files into one file per build job unless told otherwise. Separate
+# files keep every core busy to the end of a build and let ccache reuse all but the files that
+# a one-line RTL change touches.
+VERILATOR_GROUPS := --output-groups 0
+
 # $(call unit_tb_build,top,folder,jobs,model library,SV files,C++ files)
 define unit_tb_build
 @mkdir -p $(2)
 $(VERILATOR) --cc --exe --build -j $(3) --assert -Wno-fatal \
-	--x-assign unique --x-initial unique -O3 $(UNIT_TB_OPT) \
+	--x-assign unique --x-initial unique -O3 $(UNIT_TB_OPT) $(VERILATOR_GROUPS) \
 	--top-module $(1) -Mdir $(2)/obj -o $(1) \
 	$(5) dv/units/common/tpz_cfg_loader.sv \
 	-CFLAGS "-std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/units/common" \

@@ -14,7 +14,7 @@ $(FETCH_TB_BIN): dv/units/fetch/tb_fetch.cpp dv/units/fetch/tpz_fetch_tb.sv $(wi
 		$(wildcard rtl/*/*.f rtl/*/*.sv)
 	@mkdir -p $(FETCH_TB_DIR)
 	$(VERILATOR) --cc --exe --build -j $(JOBS) --assert -Wno-fatal \
-		--x-assign unique --x-initial unique -O3 \
+		--x-assign unique --x-initial unique -O3 $(VERILATOR_GROUPS) \
 		--top-module tpz_fetch_tb -Mdir $(FETCH_TB_DIR)/obj -o tpz_fetch_tb \
 		$(FETCH_TB_RTL_F) dv/units/fetch/tpz_fetch_tb.sv \
 		-CFLAGS "-O2 -std=c++17 -I$(CURDIR)/dv/tb" \

@@ -241,10 +241,10 @@ anyway, but eqy cannot show that within its bounded depth.
 Continuous integration
 ----------------------
 
-``.ci/run`` is what CI runs. It installs ffmpeg when it is missing, checks
-that every tool it calls is on ``PATH``, and then runs three phases, each as
-one ``make -k -j<cores>`` call, so a failing check does not hide the ones
-after it. The core count is ``nproc`` (``CI_CORES`` overrides it for a trial
+``.ci/run`` is what CI runs. It installs ffmpeg and ccache when they are
+missing, checks that every tool it calls is on ``PATH``, and then runs three
+phases, each as one ``make -k -j<cores>`` call, so a failing check does not
+hide the ones after it. The core count is ``nproc`` (``CI_CORES`` overrides it for a trial
 of a smaller machine).
 
 The first phase runs ``lint test elab coverage`` with ``COVERAGE=1``. With
@@ -275,25 +275,56 @@ Test of a row              What runs
 A row listed in ``dv/mutants/equivalent.tsv`` is given to eqy before any
 build, because no test can kill a mutant that is proved equivalent. Rows run
 in parallel, two cores each, the longest first. A build error, a wall-clock
-time-out, a crash or an undecided proof is not a kill and fails the row.
+time-out, a crash or an undecided proof is not a kill and fails the row. The
+test list of a row stops at its first failed check (``run_tests.py
+--stop-on-fail``), because that decides the row, but a time-out or a crash
+does not stop it.
 
-The run ends with the phase times, the known failures (a test marked
+Every Verilator build goes through ccache. ``.ci/run`` keeps the cache in
+``build/ccache`` with the clone as its base folder, so a mutant's copy under
+``build/mutants`` finds the entries of the original. Verilator would join its
+C++ files into one per build job, so the builds pass ``--output-groups 0``,
+and a one-line change then recompiles only the files whose code it changes,
+unless it changes the model's header, which every file includes.
+Before the rows, ``make mutants`` builds the unmutated testbenches that the
+rows need on every core, so that each row starts from a full cache.
+
+The run ends with the phase times, the cache hits, the known failures (a test marked
 ``known=`` in its list runs and is listed, but does not fail CI) and the sum
 of every test program's count line.
 
-A run in a fresh clone with an empty ``HOME`` on 8 cores took 15 minutes
-and 39 seconds. A run on 2 cores, made on the
-build before the chain rework and with the full 720p picture still in the
-list, took 65 minutes, so a 2-core machine stays well inside two hours.
+On 8 cores beside one other build, before ccache, ``.ci/run`` in a fresh
+clone with an empty ``HOME`` took 36 minutes: 857 s for the first phase, 31 s
+for formal and 1,254 s for the mutants. The top-level tests of the first
+phase add up to 4,824 s, and the longest are
+edge_1080p_stripe_mandel_p010_bd10_qp27 (369 s), ring_full_one_ctu (320 s),
+gradients_720p_stripe_p010_bd10_qp27 (208 s) and noise_p010_bd10_qp22
+(206 s). Every run prints its five longest tests and the summed test time
+after each list.
 
-===========  =======  =========  ==================================================
-Phase        8 cores  2 cores    Where the time goes
-===========  =======  =========  ==================================================
-checks       351 s    1,738 s    the top-level list and the testbench builds
-formal       25 s     24 s       five proofs
-mutants      563 s    2,133 s    the top-level and tpz_rdo builds, four at a time
-                                 on 8 cores, and eqy on the equivalent rows
-===========  =======  =========  ==================================================
+The mutant phase with ccache was timed as ``make mutants JOBS=2``, the form a
+2-core CI machine runs, on a shared machine at a load of 16 to 20 on its 8
+cores, so the figures are longer than an idle machine would give. It took
+2,770 s and passed all 26 rows. Before the rows, the unmutated builds took
+564 s (the plain top-level testbench and the tpz_fetch and tpz_rmd
+testbenches). Of all the phase's C++ compiles, those builds included, 81%
+were found in the cache. The cold
+build of the tpz_rdo testbench alone took 931 s.
+
+=====================  ============================  =============================
+Rows                   8 cores, before ccache        2 cores, with ccache
+=====================  ============================  =============================
+``test-top-quick``     348 to 362 s each, about      99 to 209 s each. Mutant 24:
+                       205 s of it in the C++ build  Verilator 67 s, C++ 13 s,
+                                                     tests 117 s
+``test-rdo``           429 to 485 s each, about      96 to 104 s for mutants 33,
+                       350 s of it in the C++ build  41 and 42, 190 s for the
+                                                     survivor 37, 745 s for
+                                                     mutant 34, whose change
+                                                     reaches the model's header,
+                                                     so every file compiles
+                                                     again
+=====================  ============================  =============================
 
 What was not run
 ----------------

@@ -108,9 +108,9 @@ read the ASAP7 views of the OpenROAD flow named by `FLOW_HOME`.
 make lint test elab
 ```
 
-`.ci/run` installs ffmpeg and runs that command with `COVERAGE=1` together
-with `make coverage`, so the top-level list runs once for both, and then
-`make formal` and `make mutants`. `make test` builds the C++ model and its self-tests, the unit
+`.ci/run` installs ffmpeg and ccache and runs that command with
+`COVERAGE=1` together with `make coverage`, so the top-level list runs once
+for both, and then `make formal` and `make mutants`. `make test` builds the C++ model and its self-tests, the unit
 testbenches of tpz_fetch, tpz_rmd, tpz_rdo and the RAM wrappers and the
 top-level harness, generates the test pictures with ffmpeg and runs the test
 lists. Each test program ends with a line `N passed, N failed`. A test marked
@@ -146,7 +146,8 @@ build.
 | Line / branch coverage of the RTL over the top-level tests | 97.4% / 97.7% | `make coverage` |
 | Test plan cover points hit | 39 of 39, none excluded | `make coverage` |
 | Mutants of tpz_ctl, tpz_fetch, tpz_rmd, tpz_rdo, tpz_tree and tpz_out (26 rows) | 22 killed (6 of them by bounded formal checks), 2 proved equivalent by eqy (2, 30), 2 waived (17, 37) | `make mutants` |
-| Whole CI run (`.ci/run`) in a fresh clone with an empty HOME | 36 minutes on 8 cores beside one other build (checks 857 s, formal 31 s, mutants 1,254 s), 555 passed and 0 failed over every test program; 65 minutes on 2 cores on an earlier, smaller build | |
+| Whole CI run (`.ci/run`) in a fresh clone with an empty HOME | 36 minutes on 8 cores beside one other build, before ccache (checks 857 s, formal 31 s, mutants 1,254 s), 555 passed and 0 failed over every test program | |
+| Mutant phase on 2 cores with ccache, on a shared machine at a load of 16 to 20 on 8 cores | 2,770 s, 26 of 26 passed: unmutated builds 564 s, top-level rows 99 to 209 s, tpz_rdo rows 96 to 190 s and 745 s for the one row that changes the model's header | `make mutants JOBS=2` |
 
 ## Known issues
 
@@ -238,11 +239,13 @@ Known weaknesses:
   reworked predictor of the lanes have not been synthesized. The transposer
   choice rests on the macros' and flops' Liberty areas (4,403 against at
   least 19,330 um2).
-- `.ci/run` took 36 minutes on 8 cores, over the half hour it aims at, and
-  has not been run on 2 cores on this build, where it will take well over an
-  hour. Most of it goes to the top-level list with coverage and to the mutant
-  rows that run test-top-quick and test-rdo (about 6 and 7 minutes each on 8
-  cores).
+- The whole of `.ci/run` has not been run on 2 cores on this build, nor on 8
+  cores with ccache. Its first phase is bound by the top-level list with
+  coverage counters, whose tests add up to 4,824 s (`.ci/run` on 8 cores),
+  or about 40 minutes when spread over 2 cores. Its longest tests are
+  edge_1080p_stripe_mandel_p010_bd10_qp27 (369 s), ring_full_one_ctu
+  (320 s), gradients_720p_stripe_p010_bd10_qp27 (208 s) and
+  noise_p010_bd10_qp22 (206 s).
 - The tests cycles_target_noise_depth34, 23 and 12 code the same streams as
   cycles_guard_noise_depth34, 23 and 12 and hold a different figure of the
   same runs (cycles per CTU from PUSH against the worst period), so about two

@@ -344,9 +344,16 @@ before the even half joins them.
 A 4x4 block on the block path is one beat and needs no transposer. It takes the
 short path (``tpz_rdo_short``) in place of the four long passes, where one unit
 runs both forward passes in two cycles and another both inverse passes, with
-the turn between the passes done by wiring. Each pass forms the DCT sums with
-the even and odd butterfly and the DST sums from three shared partial sums,
-which give exactly the matrix products with about a quarter of the adders.
+the turn between the passes done by wiring. Each output of a pass is one sum
+of at most seven shifted terms of the input line, its butterflies and 74 times
+one input, with the rounding offset as one more term. A DST term and a DCT term
+share each row of that sum through a multiplexer, so an output has one
+carry-save tree and one carry-propagate adder for both transforms. For example,
+forward coefficient 1 is ``64 o0 + 16 o0 + 2 o0 + o0 + 32 o1 + 4 o1`` for the
+DCT and ``64 s + 8 s + 2 s`` for the DST, with ``o0 = x0 - x3``, ``o1 = x1 -
+x2`` and ``s = x0 + x1 - x3``. The forward passes cut their results to 16 bits
+after the shift, so their sums are formed in 19 and 24 bits from 11-bit
+residuals and 16-bit intermediates, and the inverse sums take 25 bits.
 Quantization, dequantization, rate and reconstruction are shared with the long
 pipeline. Its prediction and original go down a seven-stage delay line to the
 reconstruction, while those of longer blocks wait in a RAM until the inverse

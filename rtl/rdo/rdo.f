@@ -3,6 +3,7 @@ rtl/rdo/tpz_rdo_transpose.sv
 rtl/rdo/tpz_rdo_odd_products.sv
 rtl/rdo/tpz_rdo_fwd.sv
 rtl/rdo/tpz_rdo_inv.sv
+rtl/rdo/tpz_rdo_short_pass.sv
 rtl/rdo/tpz_rdo_short.sv
 rtl/rdo/tpz_rdo_quant.sv
 rtl/rdo/tpz_rdo_dequant.sv

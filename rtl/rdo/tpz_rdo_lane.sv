@@ -311,7 +311,7 @@ module tpz_rdo_lane
   coef_t [BeatElems-1:0] short_col_coef;
   /* verilator lint_off UNUSEDSIGNAL */
   // The prediction queue is read for the inverse side only
-  logic short_fwd_next;
+  beat_t short_fwd_next;
   /* verilator lint_on UNUSEDSIGNAL */
   beat_t row_beat;
   coef_t [BeatElems-1:0] row_coef;
@@ -330,13 +330,13 @@ module tpz_rdo_lane
   tpz_rdo_short #(
       .Inverse(1'b0)
   ) u_short_fwd (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .beat_in   (short_pred_beat),
-      .data_in   (residual),
-      .beat_out  (short_col_beat),
-      .next_valid(short_fwd_next),
-      .data_out  (short_col_coef)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .beat_in  (short_pred_beat),
+      .data_in  (residual),
+      .beat_out (short_col_beat),
+      .next_beat(short_fwd_next),
+      .data_out (short_col_coef)
   );
 
   tpz_rdo_fwd #(
@@ -447,7 +447,7 @@ module tpz_rdo_lane
   /* verilator lint_off UNUSEDSIGNAL */
   // Only the row pass lines the prediction store up with its output
   beat_t inv_col_next;
-  logic short_row_next;
+  beat_t short_row_next;
   /* verilator lint_on UNUSEDSIGNAL */
   coef_t [BeatElems-1:0] inv_col;
   beat_t inv_turn_beat;
@@ -524,13 +524,13 @@ module tpz_rdo_lane
   tpz_rdo_short #(
       .Inverse(1'b1)
   ) u_short_inv (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .beat_in   (short_deq_beat),
-      .data_in   (deq_coef),
-      .beat_out  (short_row_beat),
-      .next_valid(short_row_next),
-      .data_out  (short_row)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .beat_in  (short_deq_beat),
+      .data_in  (deq_coef),
+      .beat_out (short_row_beat),
+      .next_beat(short_row_next),
+      .data_out (short_row)
   );
 
   assign inv_row_beat = short_row_beat.valid ? short_row_beat : long_row_beat;

@@ -283,8 +283,8 @@ module tpz_rdo_loop
   coef_t [BeatElems-1:0] coef;
   /* verilator lint_off UNUSEDSIGNAL */
   // The delay line keeps the prediction instead
-  logic fwd_next;
-  logic inv_next;
+  beat_t fwd_next;
+  beat_t inv_next;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
@@ -296,13 +296,13 @@ module tpz_rdo_loop
   tpz_rdo_short #(
       .Inverse(1'b0)
   ) u_fwd (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .beat_in   (pred_beat),
-      .data_in   (residual),
-      .beat_out  (coef_beat),
-      .next_valid(fwd_next),
-      .data_out  (coef)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .beat_in  (pred_beat),
+      .data_in  (residual),
+      .beat_out (coef_beat),
+      .next_beat(fwd_next),
+      .data_out (coef)
   );
 
   // Quantization and rate
@@ -362,13 +362,13 @@ module tpz_rdo_loop
   tpz_rdo_short #(
       .Inverse(1'b1)
   ) u_inv (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .beat_in   (deq_beat),
-      .data_in   (deq_coef),
-      .beat_out  (inv_beat),
-      .next_valid(inv_next),
-      .data_out  (inv_res)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .beat_in  (deq_beat),
+      .data_in  (deq_coef),
+      .beat_out (inv_beat),
+      .next_beat(inv_next),
+      .data_out (inv_res)
   );
 
   // Prediction and original, delayed to meet the inverse transform

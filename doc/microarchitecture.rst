@@ -565,7 +565,9 @@ slot is marked pending from the cycle a loop job naming it is taken until that
 job's reconstruction is written, and only the newest job of a slot clears the
 mark. Each lane shows the other its slots' ready bits and edges on
 ``loop_link_t``, with a slot being written in the current cycle already shown
-as ready with the new edges.
+as ready with the new edges. The slot and owner of that reconstruction are
+looked up from the inverse short path's next beat a cycle ahead and
+registered, so the link's slot select starts at flops.
 
 Each loop path keeps the originals of two 8x8 CUs (``tpz_rdo_loop_orig``), so
 a loop job never reads the cache at its start. An entry holds six words of 16

@@ -284,7 +284,6 @@ module tpz_rdo_loop
   /* verilator lint_off UNUSEDSIGNAL */
   // The delay line keeps the prediction instead
   beat_t fwd_next;
-  beat_t inv_next;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
@@ -347,6 +346,10 @@ module tpz_rdo_loop
   beat_t deq_beat;
   coef_t [BeatElems-1:0] deq_coef;
   beat_t inv_beat;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the valid bit and the context are looked at early
+  beat_t inv_next;
+  /* verilator lint_on UNUSEDSIGNAL */
   coef_t [BeatElems-1:0] inv_res;
 
   tpz_rdo_dequant u_dequant (
@@ -430,8 +433,21 @@ module tpz_rdo_loop
   logic [LoopSlotW-1:0] fresh_slot;
   logic fresh_owned;
 
-  assign fresh_slot  = job_slot[LoopCtxW'(inv_beat.ctx)];
-  assign fresh_owned = inv_beat.valid && owner[fresh_slot] == LoopCtxW'(inv_beat.ctx);
+  // Slot and owner of the reconstruction are looked up a cycle early, from the
+  // inverse transform's next beat, to keep the context lookups off the path from
+  // that beat through the link into the other lane and tpz_tree. A job taken in
+  // the same cycle may become the slot's owner.
+  logic [LoopSlotW-1:0] next_slot;
+  logic [LoopCtxW-1:0] next_owner;
+
+  assign next_slot  = job_slot[LoopCtxW'(inv_next.ctx)];
+  assign next_owner = take && job.loop_slot == next_slot ? alloc_ctx : owner[next_slot];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) fresh_owned <= 1'b0;
+    else fresh_owned <= inv_next.valid && next_owner == LoopCtxW'(inv_next.ctx);
+    fresh_slot <= next_slot;
+  end
 
   always_ff @(posedge clk) begin
     if (inv_beat.valid) store_samples[fresh_slot] <= fresh;

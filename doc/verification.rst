@@ -450,6 +450,8 @@ tpz_rdo_quant             37,241     1,211   0       +709
 tpz_rdo_rate              11,741     650     0       +1,333
 tpz_rdo_recon             21,512     1,674   0       +510
 tpz_rdo_dequant           33,445     275     0       +649
+tpz_rdo_short, before     50,462     550     0       +400
+tpz_rdo_short             33,109     550     0       +820
 tpz_rdo_loop              319,303    21,284  0       +416
 tpz_rdo_sched             2,125      492     0       +1,085
 tpz_rdo_transpose, flops  368,000    66,291  0       +781
@@ -465,6 +467,13 @@ largest parts are now the forward and inverse short paths (50,446
 and 52,798 cells), tpz_rdo_loop's own flops and multiplexers (41,230), the
 quantizer (37,336), the dequantizer (30,367), the loop levels RAM in flops
 (22,078) and the original store (11,218).
+
+The rows of tpz_rdo_short are its forward unit (``Inverse`` clear). Before,
+each pass built the DCT and the DST of a line apart in 26 bits, with adders
+between the butterflies, the products, the selection and the rounding, and
+came to 5,889 um2. With one carry-save sum per output, the two transforms
+sharing its rows, and the forward sums in 19 and 24 bits, it is 3,910 um2.
+The first pass takes 14,554 cells and the second 17,963.
 
 These runs were made on the designs as they stood during their rework. The
 rows of tpz_tree, tpz_rmd, tpz_rdo_sched, tpz_rdo_scratch, tpz_tree_lanes and

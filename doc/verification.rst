@@ -452,7 +452,8 @@ tpz_rdo_recon             21,512     1,674   0       +510
 tpz_rdo_dequant           33,445     275     0       +649
 tpz_rdo_short, before     50,462     550     0       +400
 tpz_rdo_short             33,109     550     0       +820
-tpz_rdo_loop              319,303    21,284  0       +416
+tpz_rdo_loop, before      319,303    21,284  0       +416
+tpz_rdo_loop              285,514    21,289  0       +388
 tpz_rdo_sched             2,125      492     0       +1,085
 tpz_rdo_transpose, flops  368,000    66,291  0       +781
 tpz_rdo_scratch           86,522     10,572  56      +621
@@ -473,7 +474,11 @@ each pass built the DCT and the DST of a line apart in 26 bits, with adders
 between the butterflies, the products, the selection and the rounding, and
 came to 5,889 um2. With one carry-save sum per output, the two transforms
 sharing its rows, and the forward sums in 19 and 24 bits, it is 3,910 um2.
-The first pass takes 14,554 cells and the second 17,963.
+The first pass takes 14,554 cells and the second 17,963. In tpz_rdo_loop the
+forward and inverse short paths dropped from 50,446 and 52,798 cells to 29,648
+and 39,232, and the unit is 35,192 um2. Its worst path still runs from the
+quantizer's tag into the dequantizer, and the path from the inverse short
+path's output to the loop link has +1,344 ps.
 
 These runs were made on the designs as they stood during their rework. The
 rows of tpz_tree, tpz_rmd, tpz_rdo_sched, tpz_rdo_scratch, tpz_tree_lanes and

@@ -1016,7 +1016,11 @@ lane registers       one job per lane
 
 A request is taken only while the pool keeps an entry for it, because its
 references are read once. With three entries, two held requests still leave
-room for the requests behind them. Two jobs in flight must never write the
+room for the requests behind them. A lane's ready comes late in the cycle from
+tpz_rdo, so the choice of the job and the room for the next request are worked
+out for all four values of the two lanes' free bits and selected by the real
+ones last. The ready then reaches the request handshake and the edge banks'
+read enables through a few gates only. Two jobs in flight must never write the
 same unit of one map, because a stale unit remembers one writer.
 
 ``tpz_tree_chk`` keeps its own table of the pending edge writes and checks

@@ -121,20 +121,6 @@ module tpz_tree_pool
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // A splice source still waiting on its lane port holds the splicing job back
-  function automatic logic source_offered(
-      input req_t later, input logic [NumLanes-1:0] valid, input logic [NumLanes-1:0] ready,
-      input logic [NumLanes-1:0] loop, input logic [NumLanes-1:0][LoopSlotW-1:0] loop_slot);
-    logic found;
-    found = 1'b0;
-    for (int l = 0; l < NumLanes; l++) begin
-      if (valid[l] && !ready[l] && loop[l] && splices_from(later, 1'(l), loop_slot[l])) begin
-        found = 1'b1;
-      end
-    end
-    return found;
-  endfunction
-
   // Edges of the result taken in the previous cycle, for the units that missed them
   logic returned_valid;
   logic [FlightW-1:0] returned_id;
@@ -210,7 +196,6 @@ module tpz_tree_pool
   source_t gather_source;
   logic [RefUnits-1:0] gather_hits;
   units_t gather_units;
-  logic gather_eligible;
   logic gather_direct;
   logic gather_to_pool;
 
@@ -224,21 +209,32 @@ module tpz_tree_pool
   logic [PoolSize-1:0][PoolSize-1:0] pool_older;
   logic [PoolSize-1:0][RefUnits-1:0] pool_hits;
   units_t [PoolSize-1:0] pool_patched;
-  logic [PoolSize-1:0] pool_eligible;
   logic [PoolSize-1:0] pool_pick;
   logic [PoolSize-1:0] pool_alloc;
   logic [PoolCountW-1:0] pool_free;
 
+  // Issue choice. A lane's ready comes late in the cycle from tpz_rdo, so we
+  // work the choice out for all four values of the lanes' free bits and select
+  // with the real ones last. A splicing job also waits while its source sits
+  // on a lane port and is not taken, which is the same as that lane not free.
+  localparam int unsigned FreeCases = 1 << NumLanes;
+
   logic [NumLanes-1:0] lane_free;
+  logic [PoolSize-1:0] pool_lane;
+  logic [PoolSize-1:0] pool_waiting;
+  logic [PoolSize-1:0][NumLanes-1:0] pool_on_port;
+  logic gather_waiting;
+  logic [NumLanes-1:0] gather_on_port;
+  logic [FreeCases-1:0][PoolSize-1:0] pick_case;
+  logic [FreeCases-1:0] direct_case;
+  logic [FreeCases-1:0] room_case;
 
   assign lane_free = ~job_valid | job_ready;
 
-  // Issue choice: the oldest pool entry that is complete and whose lane is
-  // free, else the gathered request
   always_comb begin
     for (int e = 0; e < PoolSize; e++) begin
       logic behind;
-      behind = source_offered(pool_req[e], job_valid, job_ready, port_loop, port_loop_slot);
+      behind = 1'b0;
       for (int o = 0; o < PoolSize; o++) begin
         if (pool_valid[o] && pool_older[e][o] && pool_req[o].loop && splices_from(
                 pool_req[e], pool_req[o].slot[0], pool_req[o].loop_slot
@@ -246,6 +242,10 @@ module tpz_tree_pool
           behind = 1'b1;
         end
       end
+      for (int l = 0; l < NumLanes; l++) begin
+        pool_on_port[e][l] = port_loop[l] && splices_from(pool_req[e], 1'(l), port_loop_slot[l]);
+      end
+      pool_lane[e] = pool_req[e].slot[0];
       pool_hits[e] = returned_hits(pool_stale[e], pool_source[e].src, returned_valid, returned_id);
       pool_patched[e] = patch(
         pool_units[e],
@@ -256,23 +256,22 @@ module tpz_tree_pool
         returned_bottom,
         returned_right
       );
-      pool_eligible[e] = pool_valid[e] && (pool_stale[e] & ~pool_hits[e]) == '0
-          && lane_free[pool_req[e].slot[0]] && !behind;
-    end
-    for (int e = 0; e < PoolSize; e++) begin
-      pool_pick[e] = pool_eligible[e] && (pool_eligible & pool_older[e]) == '0;
+      pool_waiting[e] = pool_valid[e] && (pool_stale[e] & ~pool_hits[e]) == '0 && !behind;
     end
   end
 
   always_comb begin
     logic behind;
-    behind = source_offered(gather_req, job_valid, job_ready, port_loop, port_loop_slot);
+    behind = 1'b0;
     for (int o = 0; o < PoolSize; o++) begin
       if (pool_valid[o] && pool_req[o].loop && splices_from(
               gather_req, pool_req[o].slot[0], pool_req[o].loop_slot
           )) begin
         behind = 1'b1;
       end
+    end
+    for (int l = 0; l < NumLanes; l++) begin
+      gather_on_port[l] = port_loop[l] && splices_from(gather_req, 1'(l), port_loop_slot[l]);
     end
     gather_hits = returned_hits(gather_stale, gather_source.src, returned_valid, returned_id);
     gather_units = to_units(ref_samples, gather_req.log2);
@@ -285,11 +284,33 @@ module tpz_tree_pool
       returned_bottom,
       returned_right
     );
-    gather_eligible = gather_valid && (gather_stale & ~gather_hits) == '0
-        && lane_free[gather_req.slot[0]] && !behind;
+    gather_waiting = gather_valid && (gather_stale & ~gather_hits) == '0 && !behind;
   end
 
-  assign gather_direct  = gather_eligible && pool_pick == '0;
+  // The oldest pool entry that is complete and whose lane is free goes first,
+  // else the gathered request
+  always_comb begin
+    for (int free = 0; free < FreeCases; free++) begin
+      logic [NumLanes-1:0] free_lanes;
+      logic [PoolSize-1:0] eligible;
+      logic gather_eligible;
+      free_lanes = NumLanes'(free);
+      for (int e = 0; e < PoolSize; e++) begin
+        eligible[e] = pool_waiting[e] && free_lanes[pool_lane[e]]
+            && (pool_on_port[e] & ~free_lanes) == '0;
+      end
+      for (int e = 0; e < PoolSize; e++) begin
+        pick_case[free][e] = eligible[e] && (eligible & pool_older[e]) == '0;
+      end
+      gather_eligible = gather_waiting && free_lanes[gather_req.slot[0]]
+          && (gather_on_port & ~free_lanes) == '0;
+      direct_case[free] = gather_eligible && pick_case[free] == '0;
+      room_case[free] = pool_free > PoolCountW'(gather_valid && !direct_case[free]);
+    end
+  end
+
+  assign pool_pick      = pick_case[lane_free];
+  assign gather_direct  = direct_case[lane_free];
   assign gather_to_pool = gather_valid && !gather_direct;
 
   always_comb begin
@@ -307,7 +328,7 @@ module tpz_tree_pool
     for (int e = 0; e < PoolSize; e++) pool_free = pool_free + PoolCountW'(!pool_valid[e]);
   end
 
-  assign room  = pool_free > PoolCountW'(gather_to_pool);
+  assign room  = room_case[lane_free];
   assign empty = !gather_valid && pool_valid == '0;
 
   always_ff @(posedge clk) begin
@@ -315,14 +336,13 @@ module tpz_tree_pool
     else gather_valid <= req_taken;
   end
 
+  // The gather stage loads in every cycle and means something only after a taken request
   always_ff @(posedge clk) begin
-    if (req_taken) begin
-      gather_req                  <= req;
-      gather_id                   <= req_id;
-      gather_stale                <= req_stale;
-      gather_source.src           <= req_src;
-      gather_source.corner_bottom <= req_corner_bottom;
-    end
+    gather_req                  <= req;
+    gather_id                   <= req_id;
+    gather_stale                <= req_stale;
+    gather_source.src           <= req_src;
+    gather_source.corner_bottom <= req_corner_bottom;
   end
 
   always_ff @(posedge clk) begin
@@ -377,7 +397,7 @@ module tpz_tree_pool
         pick_units  = pool_patched[e];
       end
     end
-    issue_refs = from_pool || gather_hits != '0 ? to_refs(pick_units, issue_req.log2) : ref_samples;
+    issue_refs = to_refs(pick_units, issue_req.log2);
   end
 
 endmodule

@@ -396,91 +396,72 @@ module tpz_tree_edge
     end
   end
 
-  // Gather stage: availability and line positions of every unit
-  typedef struct packed {
-    logic line;
-    logic [4:0] pos;
-    logic ok;
-  } unit_ref_t;
-
+  // Gather stage: availability of every unit. It loads in every cycle, because
+  // the refs are used only in the cycle after a request is taken.
   comp_e gather_comp;
   logic gather_chroma;
   logic gather_cr;
   logic [3:0] gather_x4;
   logic [3:0] gather_y4;
   logic [2:0] gather_log2;
-  unit_ref_t [15:0] gather_left;
-  unit_ref_t [15:0] gather_above;
+  logic [15:0] gather_left_ok;
+  logic [15:0] gather_above_ok;
   corner_e gather_corner_kind;
   logic [MapW-1:0] gather_corner_map;
-  logic [4:0] gather_corner_pos;
   logic gather_corner_ok;
 
   always_ff @(posedge clk) begin
-    if (ref_valid) begin
-      gather_comp   <= ref_comp;
-      gather_chroma <= chroma;
-      gather_cr     <= ref_comp == CompCr;
-      gather_x4     <= ref_x4;
-      gather_y4     <= ref_y4;
-      gather_log2   <= ref_log2;
+    gather_comp   <= ref_comp;
+    gather_chroma <= chroma;
+    gather_cr     <= ref_comp == CompCr;
+    gather_x4     <= ref_x4;
+    gather_y4     <= ref_y4;
+    gather_log2   <= ref_log2;
 
-      // Left column, bottom entry first
-      for (int j = 0; j < 16; j++) begin
-        logic signed [5:0] uy;
-        unit_ref_t unit;
-        uy = $signed({2'b00, ref_y4}) + 6'(j);
-        unit = '0;
-        unit.pos = 5'(uy);
-        if (ref_x4 == 4'd0) begin
-          unit.line = 1'b1;
-          unit.ok = left_ctu && uy < $signed({1'b0, plane_units}) &&
-              {uy[5], uy} < $signed({1'b0, rows4});
-        end else begin
-          unit.ok = uy < $signed({1'b0, plane_units}) && {uy[5], uy} < $signed({1'b0, rows4}) &&
-              zscan(ref_x4 - 4'd1, 4'(uy)) < cur_z;
-        end
-        gather_left[j] <= unit;
+    // Left column, bottom entry first
+    for (int j = 0; j < 16; j++) begin
+      logic signed [5:0] uy;
+      uy = $signed({2'b00, ref_y4}) + 6'(j);
+      if (ref_x4 == 4'd0) begin
+        gather_left_ok[j] <= left_ctu && uy < $signed({1'b0, plane_units}) &&
+            {uy[5], uy} < $signed({1'b0, rows4});
+      end else begin
+        gather_left_ok[j] <= uy < $signed({1'b0, plane_units}) &&
+            {uy[5], uy} < $signed({1'b0, rows4}) && zscan(ref_x4 - 4'd1, 4'(uy)) < cur_z;
       end
+    end
 
-      // Above row, leftmost entry first
-      for (int j = 0; j < 16; j++) begin
-        logic signed [5:0] ux;
-        unit_ref_t unit;
-        ux = $signed({2'b00, ref_x4}) + 6'(j);
-        unit = '0;
-        unit.pos = 5'(ux);
-        if (ref_y4 == 4'd0) begin
-          unit.line = 1'b1;
-          unit.ok   = above_ctu && {ux[5], ux} < $signed({1'b0, cols4});
-        end else begin
-          unit.ok = ux < $signed({1'b0, plane_units}) && {ux[5], ux} < $signed({1'b0, cols4}) &&
-              zscan(4'(ux), ref_y4 - 4'd1) < cur_z;
-        end
-        gather_above[j] <= unit;
+    // Above row, leftmost entry first
+    for (int j = 0; j < 16; j++) begin
+      logic signed [5:0] ux;
+      ux = $signed({2'b00, ref_x4}) + 6'(j);
+      if (ref_y4 == 4'd0) begin
+        gather_above_ok[j] <= above_ctu && {ux[5], ux} < $signed({1'b0, cols4});
+      end else begin
+        gather_above_ok[j] <= ux < $signed({1'b0, plane_units}) &&
+            {ux[5], ux} < $signed({1'b0, cols4}) && zscan(4'(ux), ref_y4 - 4'd1) < cur_z;
       end
+    end
 
-      // Corner
-      begin
-        logic signed [5:0] ux;
-        logic signed [5:0] uy;
-        ux = $signed({2'b00, ref_x4}) - 6'sd1;
-        uy = $signed({2'b00, ref_y4}) - 6'sd1;
-        gather_corner_map <= map_of(ux, uy);
-        gather_corner_pos <= ref_x4 == 4'd0 ? 5'(uy) : 5'(ux);
-        if (ref_x4 == 4'd0 && ref_y4 == 4'd0) begin
-          gather_corner_ok   <= left_ctu && above_ctu;
-          gather_corner_kind <= CornerSaved;
-        end else if (ref_x4 == 4'd0) begin
-          gather_corner_ok   <= left_ctu;
-          gather_corner_kind <= CornerLeft;
-        end else if (ref_y4 == 4'd0) begin
-          gather_corner_ok   <= above_ctu;
-          gather_corner_kind <= CornerAbove;
-        end else begin
-          gather_corner_ok   <= 1'b1;
-          gather_corner_kind <= CornerMap;
-        end
+    // Corner
+    begin
+      logic signed [5:0] ux;
+      logic signed [5:0] uy;
+      ux = $signed({2'b00, ref_x4}) - 6'sd1;
+      uy = $signed({2'b00, ref_y4}) - 6'sd1;
+      gather_corner_map <= map_of(ux, uy);
+      if (ref_x4 == 4'd0 && ref_y4 == 4'd0) begin
+        gather_corner_ok   <= left_ctu && above_ctu;
+        gather_corner_kind <= CornerSaved;
+      end else if (ref_x4 == 4'd0) begin
+        gather_corner_ok   <= left_ctu;
+        gather_corner_kind <= CornerLeft;
+      end else if (ref_y4 == 4'd0) begin
+        gather_corner_ok   <= above_ctu;
+        gather_corner_kind <= CornerAbove;
+      end else begin
+        gather_corner_ok   <= 1'b1;
+        gather_corner_kind <= CornerMap;
       end
     end
   end
@@ -610,13 +591,46 @@ module tpz_tree_edge
     end
   end
 
-  // Read stage: samples of every unit, placed by block size
-  field_t [LumaBanks-1:0] view_bottom;
-  field_t [LumaBanks-1:0] view_right;
+  // Read stage. Each side is rotated once by the block's start, so that unit j
+  // of the result is the unit at start + j and the last one is the corner's
+  // unit. Chroma lines and banks are repeated to the luma widths, which gives
+  // the same wrap as the chroma plane.
+  function automatic field_t [LumaBanks-1:0] rotate_side(input field_t [LumaBanks-1:0] units,
+                                                        input logic [3:0] start);
+    field_t [LumaBanks-1:0] rotated;
+    rotated = units;
+    if (start[0]) rotated = {rotated[0], rotated[15:1]};
+    if (start[1]) rotated = {rotated[1:0], rotated[15:2]};
+    if (start[2]) rotated = {rotated[3:0], rotated[15:4]};
+    if (start[3]) rotated = {rotated[7:0], rotated[15:8]};
+    return rotated;
+  endfunction
+
+  function automatic field_t [2*LumaBanks-1:0] rotate_line(
+      input field_t [2*LumaBanks-1:0] units, input logic [3:0] start);
+    field_t [2*LumaBanks-1:0] rotated;
+    rotated = units;
+    if (start[0]) rotated = {rotated[0], rotated[31:1]};
+    if (start[1]) rotated = {rotated[1:0], rotated[31:2]};
+    if (start[2]) rotated = {rotated[3:0], rotated[31:4]};
+    if (start[3]) rotated = {rotated[7:0], rotated[31:8]};
+    return rotated;
+  endfunction
+
+  field_t [LumaBanks-1:0] left_units;
+  field_t [2*LumaBanks-1:0] above_units;
   logic corner_fresh;
 
-  assign view_bottom = bank_rd_data[gather_comp][FieldBottom];
-  assign view_right  = bank_rd_data[gather_comp][FieldRight];
+  always_comb begin
+    field_t [LumaBanks-1:0] left_source;
+    field_t [2*LumaBanks-1:0] above_source;
+    left_source = gather_chroma ? {2{left_c[gather_cr]}} : left_y;
+    above_source = gather_chroma ? {2{above_c[gather_cr]}} : above_y;
+    if (gather_x4 != 4'd0) left_source = bank_rd_data[gather_comp][FieldRight];
+    if (gather_y4 != 4'd0) above_source = {2{bank_rd_data[gather_comp][FieldBottom]}};
+    left_units  = rotate_side(left_source, gather_y4);
+    above_units = rotate_line(above_source, gather_x4);
+  end
 
   always_comb begin
     logic [3:0] cx;
@@ -630,6 +644,7 @@ module tpz_tree_edge
     endcase
   end
 
+  // Samples placed by block size
   always_comb begin
     logic [4:0] side_units;
     side_units  = 5'd2 << (gather_log2 - 3'd2);
@@ -637,61 +652,27 @@ module tpz_tree_edge
     ref_avail   = '0;
 
     for (int j = 0; j < 16; j++) begin
-      field_t value;
-      logic [4:0] pos;
-      pos   = gather_left[j].pos;
-      value = view_right[gather_y4+4'(j)];
-      if (gather_left[j].line) begin
-        for (int s = 0; s < 4; s++) begin
-          value[s] = gather_chroma ? left_c[gather_cr][5'(4*pos+5'(s))] : left_y[6'(4*pos+6'(s))];
-        end
-      end
       if (5'(j) < side_units) begin
         for (int s = 0; s < 4; s++) begin
           int index;
           index = int'(side_units) * 4 - 1 - (4 * j + s);
-          ref_samples[index] = value[s];
-          ref_avail[index] = gather_left[j].ok;
-        end
-      end
-    end
-
-    for (int j = 0; j < 16; j++) begin
-      field_t value;
-      logic [4:0] pos;
-      pos   = gather_above[j].pos;
-      value = view_bottom[gather_x4+4'(j)];
-      if (gather_above[j].line) begin
-        for (int s = 0; s < 4; s++) begin
-          value[s] = gather_chroma ? above_c[gather_cr][6'(4*pos+6'(s))] : above_y[7'(4*pos+7'(s))];
-        end
-      end
-      if (5'(j) < side_units) begin
-        for (int s = 0; s < 4; s++) begin
-          int index;
+          ref_samples[index] = left_units[j][s];
+          ref_avail[index] = gather_left_ok[j];
           index = int'(side_units) * 4 + 1 + 4 * j + s;
-          ref_samples[index] = value[s];
-          ref_avail[index] = gather_above[j].ok;
+          ref_samples[index] = above_units[j][s];
+          ref_avail[index] = gather_above_ok[j];
         end
       end
     end
 
-    begin
-      sample_t value;
-      logic [4:0] pos;
-      pos = gather_corner_pos;
-      case (gather_corner_kind)
-        CornerSaved: value = corner[gather_comp];
-        CornerLeft:
-        value = gather_chroma ? left_c[gather_cr][5'(4*pos+5'd3)] : left_y[6'(4*pos+6'd3)];
-        CornerAbove:
-        value = gather_chroma ? above_c[gather_cr][6'(4*pos+6'd3)] : above_y[7'(4*pos+7'd3)];
-        default:
-        value = corner_fresh ? view_bottom[gather_x4-4'd1][3] : view_right[gather_y4-4'd1][3];
-      endcase
-      ref_samples[int'(side_units)*4] = value;
-      ref_avail[int'(side_units)*4]   = gather_corner_ok;
-    end
+    case (gather_corner_kind)
+      CornerSaved: ref_samples[int'(side_units)*4] = corner[gather_comp];
+      CornerLeft: ref_samples[int'(side_units)*4] = left_units[15][3];
+      CornerAbove: ref_samples[int'(side_units)*4] = above_units[31][3];
+      default:
+      ref_samples[int'(side_units)*4] = corner_fresh ? above_units[31][3] : left_units[15][3];
+    endcase
+    ref_avail[int'(side_units)*4] = gather_corner_ok;
   end
 
 endmodule

@@ -7,10 +7,9 @@
 // later jobs read, so it takes one read and one write of the banks.
 module tpz_tree_edge
   import tpz_pkg::*;
+  import tpz_tree_pkg::*;
 #(
-    localparam int unsigned ScratchSlots = 4,
     localparam int unsigned NumMaps = ScratchSlots + 1,
-    localparam int unsigned MapW = $clog2(NumMaps),
     localparam int unsigned LineWords = MaxWidth / 16,
     localparam int unsigned ChromaLineWords = MaxWidth / 32
 ) (
@@ -67,7 +66,6 @@ module tpz_tree_edge
     input logic  [     2:0] copy_log2_in
 );
 
-  localparam int unsigned FinalMap = ScratchSlots;
   localparam int unsigned LumaAbove = 128;
   localparam int unsigned ChromaAbove = 64;
   localparam int unsigned WordSamples = 16;

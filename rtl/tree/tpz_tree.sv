@@ -325,6 +325,8 @@ module tpz_tree
   mode_t left_mode;
   mode_t above_mode;
   logic fill_valid;
+  logic [3:0] fill_x4;
+  logic [3:0] fill_y4;
   logic [2:0] fill_log2;
   logic [3:0][ModeW-1:0] fill_mode;
   logic commit_req_valid;
@@ -386,6 +388,8 @@ module tpz_tree
       .left_mode       (left_mode),
       .above_mode      (above_mode),
       .fill_valid      (fill_valid),
+      .fill_x4         (fill_x4),
+      .fill_y4         (fill_y4),
       .fill_log2       (fill_log2),
       .fill_mode       (fill_mode),
       .commit_req_valid(commit_req_valid),
@@ -404,8 +408,8 @@ module tpz_tree
       .ctu_end   (state == StDrain && lanes_idle && commits_idle),
       .left_ctu  (desc_q.ctu_x != '0),
       .fill_valid(fill_valid),
-      .fill_x4   (pu_x4),
-      .fill_y4   (pu_y4),
+      .fill_x4   (fill_x4),
+      .fill_y4   (fill_y4),
       .fill_log2 (fill_log2),
       .fill_mode (fill_mode),
       .pu_x4     (pu_x4),

@@ -4,7 +4,8 @@
 // with the luma in the first candidate's mode and runs again only if another
 // candidate wins. The NxN chroma starts once PU 0 and the 2Nx2N luma are
 // decided. When the walk keeps the CU, tpz_tree_fin commits the winner and
-// writes its list.
+// writes its list, and the next CU may start as soon as the mode map is
+// filled, while the copies, commits and list of the kept CU go on.
 module tpz_tree_eval
   import tpz_pkg::*;
   import tpz_tree_pkg::*;
@@ -71,6 +72,8 @@ module tpz_tree_eval
     input  mode_t                  left_mode,
     input  mode_t                  above_mode,
     output logic                   fill_valid,
+    output logic  [3:0]            fill_x4,
+    output logic  [3:0]            fill_y4,
     output logic  [2:0]            fill_log2,
     output logic  [3:0][ModeW-1:0] fill_mode,
 
@@ -100,6 +103,11 @@ module tpz_tree_eval
 
   state_e state;
   logic fin_queued;
+  logic [2:0] copy_pending;
+  logic fin_overlap;
+  logic req_any;
+  logic req_hold;
+  logic port_ready;
   logic chroma_go;
   logic chroma_nxn;
   logic chroma_done;
@@ -363,11 +371,18 @@ module tpz_tree_eval
   assign luma_first = luma_valid && luma_req.chain;
   assign pu_first = !luma_first && pu_valid;
   assign chroma_first = !luma_first && !pu_valid && chroma_valid;
-  assign req_valid = luma_valid || pu_valid || chroma_valid;
+  assign req_any = luma_valid || pu_valid || chroma_valid;
   assign req = pu_first ? pu_req : chroma_first ? chroma_req : luma_req;
-  assign luma_take = luma_valid && !pu_first && !chroma_first && req_ready;
-  assign pu_take = pu_first && req_ready;
-  assign chroma_take = chroma_first && req_ready;
+  assign luma_take = luma_valid && !pu_first && !chroma_first && port_ready;
+  assign pu_take = pu_first && port_ready;
+  assign chroma_take = chroma_first && port_ready;
+
+  // A request waits for the copy of its component by the finalize before it,
+  // because it reads the kept CU's units from the final map and shares the
+  // banks' port with the copy
+  assign req_hold = copy_pending[req.comp];
+  assign req_valid = req_any && !req_hold;
+  assign port_ready = req_ready && !req_hold;
 
   // Chroma results are held apart and added once the luma side is done,
   // because either side may finish first
@@ -512,7 +527,11 @@ module tpz_tree_eval
 
         // The list goes on in the background once the commits are queued
         StFin: begin
-          if (fin_queued || !fin_busy) state <= StIdle;
+          if (start) begin
+            state <= has_2n ? StLumaSetup : StPuStart;
+          end else if (fin_queued || !fin_busy) begin
+            state <= StIdle;
+          end
         end
         default: state <= StIdle;
       endcase
@@ -592,7 +611,14 @@ module tpz_tree_eval
       final_hyp <= (do_nxn && (!do_2n || best_index == 3'd1)) ? hyp_nxn : hyp_2n;
   end
 
-  assign ready = state == StIdle || state == StHold;
+  // A CU apart from the kept one may start before the kept CU's commits are
+  // queued, because the commit check of the lanes compares scratch words by
+  // position. Loop slots are not positional, so a winner committed from the
+  // loop stores holds the next CU until its commits are queued.
+  assign fin_overlap = overlap('{comp: CompY, x4: cu_x4, y4: cu_y4, log2: cu_log2},
+                               '{comp: CompY, x4: cx4, y4: cy4, log2: clog2})
+      || final_hyp.blk_loop != '0;
+  assign ready = state == StIdle || state == StHold || state == StFin && !fin_overlap;
 
   // Finalize of the kept CU, which also carries the split copy of the luma
   tpz_tree_fin u_fin (
@@ -609,6 +635,7 @@ module tpz_tree_eval
       .split_bits_in   (fin_split_bits),
       .busy            (fin_busy),
       .queued          (fin_queued),
+      .copy_pending    (copy_pending),
       .done            (fin_done),
       .dl_next         (fin_dl_next),
       .split_copy      (split_copy),
@@ -623,6 +650,8 @@ module tpz_tree_eval
       .copy_y4         (copy_y4),
       .copy_log2       (copy_log2),
       .fill_valid      (fill_valid),
+      .fill_x4         (fill_x4),
+      .fill_y4         (fill_y4),
       .fill_log2       (fill_log2),
       .fill_mode       (fill_mode),
       .commit_req_valid(commit_req_valid),

@@ -26,6 +26,7 @@ module tpz_tree_fin
 
     output logic               busy,
     output logic               queued,
+    output logic [        2:0] copy_pending,
     output logic               done,
     output logic [DlAddrW-1:0] dl_next,
 
@@ -44,6 +45,8 @@ module tpz_tree_fin
     output logic  [     2:0] copy_log2,
 
     output logic                  fill_valid,
+    output logic [3:0]            fill_x4,
+    output logic [3:0]            fill_y4,
     output logic [2:0]            fill_log2,
     output logic [3:0][ModeW-1:0] fill_mode,
 
@@ -189,7 +192,14 @@ module tpz_tree_fin
   end
 
   assign fill_valid = state == StWork && copy_step == 2'd0;
+  assign fill_x4    = cu_x4;
+  assign fill_y4    = cu_y4;
   assign fill_log2  = cu_log2;
+
+  // Components whose copy is still to come, for the next CU's requests
+  always_comb begin
+    for (int c = 0; c < 3; c++) copy_pending[c] = state == StWork && copy_step <= 2'(c);
+  end
   assign fill_mode  = hyp.mode;
 
   // Commits: luma blocks or PUs from their slots, then Cb and Cr

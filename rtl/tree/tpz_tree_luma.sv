@@ -137,7 +137,7 @@ module tpz_tree_luma
   assign pick_trial = trial_left && trial_ready && (trial_next == '0 || !cands_left);
 
   always_ff @(posedge clk) begin
-    if (!rst_n || state == StBlockStart) begin
+    if (!rst_n || state == StBlockStart || state == StIdle) begin
       trial_flight <= '0;
     end else begin
       trial_flight <= trial_flight + 3'(take && pick_trial) - 3'(trial_done);
@@ -260,6 +260,11 @@ module tpz_tree_luma
 
   assign cmp_count = state == StSplitCmp ? 3'd2 : {1'b0, count};
 
+  // One candidate without the split trial wins without J
+  logic single;
+
+  assign single = count == 2'd1 && !split_on;
+
   // Sequence
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -282,7 +287,9 @@ module tpz_tree_luma
             sum0_rate <= '0;
             split <= '0;
             split_loop <= split_on && trial_loop;
-            state <= StBlockStart;
+            cand_next <= '0;
+            trial_next <= '0;
+            state <= StIssue;
           end
         end
         StBlockStart: begin
@@ -315,7 +322,13 @@ module tpz_tree_luma
             sum0_dist <= sum0_dist + acc_dist[0];
             sum0_rate <= sum0_rate + acc_rate[0] + flag_unsplit;
           end
-          if (last_block) begin
+          if (last_block && single) begin
+            win <= '0;
+            win_dist <= sum0_dist + acc_dist[0];
+            win_rate <= sum0_rate + acc_rate[0] + flag_unsplit + cand_cost[0] + part_cost;
+            finish <= 1'b1;
+            state <= StIdle;
+          end else if (last_block) begin
             state <= StCmp;
           end else begin
             block <= block + 2'd1;
@@ -349,7 +362,7 @@ module tpz_tree_luma
         acc_clear[TrialSlot] = 1'b1;
       end
       StWait: cmp_start = split_on && block_back;
-      StBlockEnd: cmp_start = last_block;
+      StBlockEnd: cmp_start = last_block && !single;
       StSplitCmp: split_copy = cmp_done && best_index == 3'd1;
       default: ;
     endcase

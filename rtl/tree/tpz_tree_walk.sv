@@ -3,9 +3,10 @@
 // reserve of the rest of the CTU, read its candidate entries and count its
 // nominal cost, exactly as the pre-order walk would. Its children are decided
 // first, then its unsplit hypotheses are evaluated, and the split decision
-// either keeps the children or finalizes the unsplit winner over them. The
-// walk goes on while a finalize writes its decision list, and a CU entered
-// meanwhile takes its list address when that finalize is done.
+// either keeps the children or finalizes the unsplit winner over them. A CU
+// that explores no split is handed to the evaluation and kept by a record of
+// its own, so the walk enters the next CU while it is still evaluated. A CU
+// entered before the finalize ahead of it is done takes its list address then.
 module tpz_tree_walk
   import tpz_pkg::*;
   import tpz_tree_pkg::*;
@@ -126,16 +127,37 @@ module tpz_tree_walk
   logic [DlAddrW-1:0] dl_now;
   logic [NumFrames-1:0] dl_stale;
   logic fin_open;
+  logic fin_open_q;
+  logic fin_next;
   logic eval_pending;
+  logic ret_add;
+
+  // Leaf handed to the evaluation, kept once its hypotheses are decided
+  logic rec_valid;
+  logic rec_decided;
+  logic [1:0] rec_parent;
+  logic rec_coded;
+  logic [2:0] rec_pend_count;
+  logic [3:0] rec_pend_bits;
+  logic [DlAddrW-1:0] rec_dl_start;
+  logic rec_dl_stale;
+  logic rec_keep;
+  logic leaf_handover;
   logic [DistW-1:0] ret_dist;
   logic [CostSumW-1:0] ret_rate;
 
   assign cur = frame[depth];
 
   // Decision list address once the running finalize is done
-  assign fin_open = fin_start || (fin_busy && !fin_done);
+  assign fin_open_q = fin_next || (fin_busy && !fin_done);
+  assign fin_open = fin_open_q || rec_keep;
+  assign fin_start = fin_next || rec_keep;
   assign dl_now = fin_done ? fin_dl_next : dl_ptr;
-  assign eval_start = eval_pending && eval_ready;
+  assign eval_start = eval_pending && eval_ready && !rec_valid;
+
+  // A CU whose hypotheses were decided while its finalize had to wait
+  assign rec_keep = rec_valid && (eval_done || rec_decided) && !fin_open_q;
+  assign leaf_handover = state == StEval && eval_start && !cur.explore && depth != 2'd0;
 
   function automatic logic [7:0] zscan(input logic [3:0] ux, input logic [3:0] uy);
     return {uy[3], ux[3], uy[2], ux[2], uy[1], ux[1], uy[0], ux[0]};
@@ -339,7 +361,7 @@ module tpz_tree_walk
   logic unsplit_valid;
   logic split_valid;
 
-  assign judge_start = state == StEval && eval_done;
+  assign judge_start = state == StEval && eval_done && !rec_valid;
 
   tpz_tree_rdcost u_unsplit_cost (
       .clk      (clk),
@@ -425,18 +447,47 @@ module tpz_tree_walk
       depth <= '0;
       done <= 1'b0;
       eval_pending <= 1'b0;
-      fin_start <= 1'b0;
+      fin_next <= 1'b0;
       dl_stale <= '0;
+      rec_valid <= 1'b0;
     end else begin
       done <= 1'b0;
-      fin_start <= 1'b0;
+      fin_next <= 1'b0;
       if (eval_start) eval_pending <= 1'b0;
+      // CUs entered behind a leaf that is not finalized yet, the frames
+      // below its parent, stay stale until the leaf's own finalize is done
       if (fin_done) begin
         dl_ptr <= fin_dl_next;
+        if (rec_valid && rec_dl_stale) rec_dl_start <= fin_dl_next;
+        rec_dl_stale <= 1'b0;
         for (int d = 0; d < NumFrames; d++) begin
-          if (dl_stale[d]) frame[d].dl_start <= fin_dl_next;
+          if (!rec_valid || 2'(d) <= rec_parent) begin
+            if (dl_stale[d]) frame[d].dl_start <= fin_dl_next;
+            dl_stale[d] <= 1'b0;
+          end
         end
-        dl_stale <= '0;
+      end
+
+      // The leaf's result goes to its parent, and its finalize starts once
+      // the one before it is done
+      if (rec_valid && eval_done) begin
+        frame[rec_parent].split_dist <= frame[rec_parent].split_dist + hyp_dist;
+        frame[rec_parent].split_rate <= frame[rec_parent].split_rate + hyp_rate
+            + (rec_coded ? CostSumW'(split_cost0) : '0);
+        rec_decided <= 1'b1;
+      end
+      if (rec_keep) rec_valid <= 1'b0;
+      if (leaf_handover) begin
+        rec_valid <= 1'b1;
+        rec_decided <= 1'b0;
+        rec_parent <= depth - 2'd1;
+        rec_coded <= cur.coded;
+        rec_pend_count <= cur.pend_count;
+        rec_pend_bits <= cur.pend_bits;
+        rec_dl_start <= fin_done && dl_stale[depth] ? fin_dl_next : cur.dl_start;
+        rec_dl_stale <= dl_stale[depth] && !fin_done;
+        pend_count <= '0;
+        pend_bits <= '0;
       end
       case (state)
         StIdle: begin
@@ -457,8 +508,7 @@ module tpz_tree_walk
 
         StEnter: begin
           if (enter_outside) begin
-            ret_dist <= '0;
-            ret_rate <= '0;
+            ret_add <= 1'b0;
             state <= StReturn;
           end else begin
             if (fallback_now) fallback_hit <= 1'b1;
@@ -484,7 +534,7 @@ module tpz_tree_walk
             frame[depth].pend_count <= pend_count;
             frame[depth].pend_bits <= pend_bits;
             frame[depth].dl_start <= dl_now;
-            dl_stale[depth] <= fin_open && !fin_done;
+            dl_stale[depth] <= fin_open && !fin_done || rec_valid;
             frame[depth].split_dist <= '0;
             frame[depth].split_rate <= '0;
             frame[depth].cand <= '0;
@@ -527,7 +577,9 @@ module tpz_tree_walk
         end
 
         StPost: begin
-          if (hyp_any) begin
+          if (rec_valid) begin
+            state <= StPost;
+          end else if (hyp_any) begin
             nom <= (cur.beside && side_mark > nom ? side_mark : nom) + DecisionCost;
             if (cur.beside) side_open <= 1'b0;
             eval_pending <= 1'b1;
@@ -535,19 +587,25 @@ module tpz_tree_walk
           end else begin
             ret_dist <= cur.split_dist;
             ret_rate <= cur.split_rate + (cur.coded ? CostSumW'(split_cost1) : '0);
+            ret_add <= 1'b1;
             state <= StReturn;
           end
         end
 
-        // A CU that explores no split is kept without waiting for J
+        // A leaf below the CTU goes to the record as soon as the evaluation
+        // takes it. A leaf CTU is kept here without waiting for J.
         StEval: begin
-          if (eval_done) begin
+          if (leaf_handover) begin
+            ret_add <= 1'b0;
+            state <= StReturn;
+          end else if (judge_start) begin
             if (cur.explore || fin_open) begin
               state <= cur.explore ? StJudge : StDecide;
             end else begin
               ret_dist <= hyp_dist;
               ret_rate <= hyp_rate + (cur.coded ? CostSumW'(split_cost0) : '0);
-              fin_start <= 1'b1;
+              ret_add <= 1'b1;
+              fin_next <= 1'b1;
               pend_count <= '0;
               pend_bits <= '0;
               state <= StReturn;
@@ -562,7 +620,8 @@ module tpz_tree_walk
             if (!fin_open) begin
               ret_dist <= hyp_dist;
               ret_rate <= hyp_rate + (cur.coded ? CostSumW'(split_cost0) : '0);
-              fin_start <= 1'b1;
+              ret_add <= 1'b1;
+              fin_next <= 1'b1;
               pend_count <= '0;
               pend_bits <= '0;
               state <= StReturn;
@@ -570,12 +629,13 @@ module tpz_tree_walk
           end else begin
             ret_dist <= cur.split_dist;
             ret_rate <= cur.split_rate + CostSumW'(split_cost1);
+            ret_add <= 1'b1;
             state <= StReturn;
           end
         end
         StReturn: begin
           if (depth == 2'd0) begin
-            if (!fin_open) begin
+            if (!fin_open && !rec_valid) begin
               ctu_dist <= ret_dist;
               ctu_rate <= ret_rate;
               dl_count <= dl_now;
@@ -584,8 +644,10 @@ module tpz_tree_walk
           end else begin
             logic [1:0] parent;
             parent = depth - 2'd1;
-            frame[parent].split_dist <= frame[parent].split_dist + ret_dist;
-            frame[parent].split_rate <= frame[parent].split_rate + ret_rate;
+            if (ret_add) begin
+              frame[parent].split_dist <= frame[parent].split_dist + ret_dist;
+              frame[parent].split_rate <= frame[parent].split_rate + ret_rate;
+            end
             if (frame[parent].child == 2'd3) begin
               depth <= parent;
               state <= StPost;
@@ -610,11 +672,16 @@ module tpz_tree_walk
 
   // Split flags in front of the record of a finalized CU
   always_comb begin
-    fin_split_count = cur.pend_count + (cur.coded ? 3'd1 : 3'd0);
-    fin_split_bits  = cur.pend_bits;
+    if (rec_valid) begin
+      fin_split_count = rec_pend_count + (rec_coded ? 3'd1 : 3'd0);
+      fin_split_bits  = rec_pend_bits;
+      fin_dl_addr     = fin_done && rec_dl_stale ? fin_dl_next : rec_dl_start;
+    end else begin
+      fin_split_count = cur.pend_count + (cur.coded ? 3'd1 : 3'd0);
+      fin_split_bits  = cur.pend_bits;
+      fin_dl_addr     = cur.dl_start;
+    end
   end
-
-  assign fin_dl_addr = cur.dl_start;
 
   assign eval_x4 = cur.x4;
   assign eval_y4 = cur.y4;

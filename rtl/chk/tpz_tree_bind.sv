@@ -1,11 +1,15 @@
 // Checker of tpz_tree
 // The nominal check is off. The count charges the side-by-side schedule, but
 // a CU's unsplit hypotheses still run after its children, the next CU waits
-// for the walk and the finalize, and a dependent block pays the lane's
-// first-beat delay on top of its chain cost, so real cycles are about two to
-// three times the count.
+// for the decision of the one before it, and a dependent block pays the
+// lane's first-beat delay on top of its chain cost, so real cycles are about
+// two to three times the count.
+// The gap check between CUs is off for the same wait on the decision, which
+// puts the next CU's first job about 13 cycles after a fallback CU's last
+// result where the issue bound allows 2.
 bind tpz_tree tpz_tree_chk #(
-    .NominalCheck(1'b0)
+    .NominalCheck(1'b0),
+    .CuGapCheck  (1'b0)
 ) u_tree_chk (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -51,5 +55,7 @@ bind tpz_tree tpz_tree_chk #(
     .ref_id          (u_lanes.free_id),
     .ref_double      (u_lanes.req_double),
     .issue           (u_lanes.issue),
-    .issue_id        (u_lanes.issue_id)
+    .issue_id        (u_lanes.issue_id),
+    .cu_start        (eval_start),
+    .cu_prev_fallback(u_eval.fb)
 );

@@ -4,7 +4,8 @@
 module tpz_tree_chk
   import tpz_pkg::*;
 #(
-    parameter bit NominalCheck = 1'b1
+    parameter bit NominalCheck = 1'b1,
+    parameter bit CuGapCheck   = 1'b1
 ) (
     input logic clk,
     input logic rst_n,
@@ -62,7 +63,11 @@ module tpz_tree_chk
     input logic               [3:0] ref_id,
     input logic                     ref_double,
     input logic                     issue,
-    input logic               [3:0] issue_id
+    input logic               [3:0] issue_id,
+
+    // CU handed to the evaluation, and whether the CU before it was a fallback
+    input logic cu_start,
+    input logic cu_prev_fallback
 );
 
   // Handshakes
@@ -477,6 +482,99 @@ module tpz_tree_chk
     $display("tpz_tree_chk: %0d CTUs, real cycles mean %0d max %0d, %0d CTUs above the count by at most %0d",
              ctus_seen, ctus_seen > 0 ? int'(real_sum / longint'(ctus_seen)) : 0, real_max,
              ctus_over, excess_max);
+  end
+
+  // Gap between CUs: from the last result taken before a CU starts in the
+  // evaluation, which its predecessor's decision needed, to the first job of
+  // the CU offered to a lane. A fallback CU decides nothing, so the next CU's
+  // first job is bounded like any dependent job. Other CUs add their decision.
+  localparam int unsigned CuGapLimit = 2;
+
+  logic [31:0] result_at;
+  logic [31:0] gap_from;
+  logic [31:0] cu_started_at;
+  logic cu_waiting;
+  logic cu_seen;
+  logic gap_bounded;
+  logic [NumLanes-1:0] held_q;
+  logic [NumLanes-1:0] offered;
+  logic [31:0] cu_gap;
+
+  assign offered = job_valid & ~held_q;
+  assign cu_gap = now - gap_from;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_q <= '0;
+    end else begin
+      held_q <= job_valid & ~job_ready;
+    end
+  end
+
+  int cu_count;
+  int cu_gap_max;
+  longint cu_gap_sum;
+  int fallback_count;
+  int fallback_gap_max;
+  longint fallback_gap_sum;
+  longint cu_cycle_sum;
+  int cu_cycle_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      result_at        <= '0;
+      cu_waiting       <= 1'b0;
+      cu_seen          <= 1'b0;
+      gap_bounded      <= 1'b0;
+      cu_count         <= 0;
+      cu_gap_max       <= 0;
+      cu_gap_sum       <= 0;
+      fallback_count   <= 0;
+      fallback_gap_max <= 0;
+      fallback_gap_sum <= 0;
+      cu_cycle_sum     <= 0;
+      cu_cycle_count   <= 0;
+    end else begin
+      if ((result_valid & result_ready) != '0) result_at <= now;
+      if (ctu_start) begin
+        cu_seen    <= 1'b0;
+        cu_waiting <= 1'b0;
+      end else if (cu_start) begin
+        cu_seen       <= 1'b1;
+        cu_waiting    <= cu_seen;
+        gap_from      <= result_at;
+        gap_bounded   <= cu_prev_fallback;
+        cu_started_at <= now;
+        if (cu_seen) begin
+          cu_cycle_sum   <= cu_cycle_sum + longint'(32'(now - cu_started_at));
+          cu_cycle_count <= cu_cycle_count + 1;
+        end
+      end else if (cu_waiting && offered != '0) begin
+        cu_waiting <= 1'b0;
+        cu_count   <= cu_count + 1;
+        cu_gap_sum <= cu_gap_sum + longint'(cu_gap);
+        if (int'(cu_gap) > cu_gap_max) cu_gap_max <= int'(cu_gap);
+        if (gap_bounded) begin
+          fallback_count   <= fallback_count + 1;
+          fallback_gap_sum <= fallback_gap_sum + longint'(cu_gap);
+          if (int'(cu_gap) > fallback_gap_max) fallback_gap_max <= int'(cu_gap);
+        end
+      end
+    end
+  end
+
+  if (CuGapCheck) begin : g_cu_gap
+    a_cu_gap :
+    assert property (!(cu_waiting && !cu_start && offered != '0 && gap_bounded
+        && cu_gap > 32'(CuGapLimit)));
+  end
+
+  final begin
+    $display("tpz_tree_chk: %0d CUs, gap from the last result to the next CU's first job mean %0d max %0d cycles",
+             cu_count, cu_count > 0 ? int'(cu_gap_sum / longint'(cu_count)) : 0, cu_gap_max);
+    $display("tpz_tree_chk: %0d CUs after a fallback CU, gap mean %0d max %0d cycles, %0d cycles per CU start mean",
+             fallback_count, fallback_count > 0 ? int'(fallback_gap_sum / longint'(fallback_count)) : 0,
+             fallback_gap_max, cu_cycle_count > 0 ? int'(cu_cycle_sum / longint'(cu_cycle_count)) : 0);
   end
 
   // Cover points

@@ -682,6 +682,16 @@ side wins the split decision, its winner is committed over the children and
 its decision list entries replace theirs. A CU that explores no split is kept
 as soon as its hypotheses are decided, without waiting for J.
 
+The walk does not wait for a CU below the 64x64 that explores no split. When
+the evaluation takes such a CU, the walk moves it into a record of its own and
+enters the next CU at once, so the admission, the candidate reads and the
+count of the next CU are done while the current one is still evaluated. The
+record adds the CU's distortion and rate to its parent when the evaluation
+reports them, and starts the finalize in that same cycle unless another
+finalize is still writing its list. The next CU is handed to the evaluation
+once the record is empty, and a parent's post-order step waits for it too,
+because the parent needs the sums of all its children.
+
 CTU start and end
 ~~~~~~~~~~~~~~~~~
 
@@ -692,7 +702,9 @@ so no lane waits for a fill. The k-th descriptor fills half ``k mod 2``, and
 every job carries the half of its own CTU in ``ctu``. The taken CTU starts
 (settings latched, above line loaded) once the current CTU has drained and
 its final store half is free. At most one CTU waits in this way, so tpz_rmd
-may hold both candidate store halves.
+may hold both candidate store halves. The walk of a CTU ends once its record
+is empty and the last finalize has written its list, and the CTU then drains
+the lanes and commits before its edges are stored.
 
 Count and admission
 ~~~~~~~~~~~~~~~~~~~
@@ -898,12 +910,26 @@ Finalize
 
 When a CU is kept, ``tpz_tree_fin`` latches the winner and the CU, copies the
 winner's edges into the final map and its modes into the mode map, queues its
-commits beside the copies and writes its decision list entries. The
-evaluation takes the next CU as soon as the commits are queued, because from
-then on the commit queue protects the scratch words. The walk goes on while
-the list is written. A CU entered in that time takes its list address when
-the list is done, and the next finalize and the end of the CTU wait for it.
-The walk reads a CU's first candidate entry in the cycle it enters the CU.
+commits beside the copies and writes its decision list entries. The copies go
+out in its first three cycles, luma, Cb and Cr, and the mode map is filled in
+the first.
+
+The evaluation may take the next CU in the cycle of the fill, because it reads
+the CU's most probable modes one cycle later, from the filled map. A request
+of the next CU waits while the copy of its own component is still to come. It
+then reads the kept CU's units from the final map like any other decided unit,
+and never meets the copy on the banks' port. The commits and the list go on
+behind it. This holds only while the next CU lies apart from the kept one. The
+lanes hold back a job only while a queued commit reads its scratch words,
+compared by position, or its loop slot. So the next CU waits until the commits
+are queued when it overlaps the kept CU (a parent evaluated after its
+children), or when the winner is committed from the loop stores (NxN, or the
+split trial of an 8x8 CU), whose slots the next CU's loop jobs reuse.
+
+A CU entered while a finalize is open, or while the record holds a CU that is
+not finalized yet, takes its list address when the list before it is done,
+and the next finalize and the end of the CTU wait for it. The walk reads a
+CU's first candidate entry in the cycle it enters the CU.
 
 References
 ~~~~~~~~~~
@@ -1032,6 +1058,24 @@ the result to the job on the lane port is 2 cycles. No unit has two writers in
 flight (``a_one_writer``). At the end of a run the checker prints how many jobs
 waited for a result and the longest issue delay it saw.
 
+Between CUs the checker measures the gap from the last result taken before a
+CU enters the evaluation, which the decision of the CU before it needed, to
+the first job of the CU offered on a lane port. A fallback CU decides nothing,
+so the CU after it is bound like any dependent job, and ``a_cu_gap`` checks a
+gap of at most 2 cycles there. The assertion is switched off in the bind file,
+because the next CU still enters the evaluation only after the decision of the
+one before it. On a fallback CU the last result is summed, the luma and then
+the evaluation report the hypothesis, the record starts the finalize, the next
+CU starts after the fill and its luma request goes to the lane port 2 cycles
+later. Over the 264 CUs that follow a fallback CU in
+``cycles_guard_noise_depth34`` that takes 13 cycles on average and at most 23
+(``make test-top``). The checker prints the gap and the mean cycles from one
+CU start to the next at the end of each run.
+
+To meet the bound, the next CU's first request must reach the pool before the
+result it waits for, which takes an evaluation that holds a second CU, with
+sums and scratch slots of its own, while the first waits for its results.
+
 A copy moves only the bottom row and right column of its region. A later job
 reads a decided region only through those units, because any other unit of
 the region is either inside the job's CU or later in z-scan order and
@@ -1096,25 +1140,25 @@ The fractal rows code 256x128 of a 256x192 mandelbrot picture at QP 27.
 ======================  =======  ======  =====  =====  ===================================
 Depth range, split      Budget   Period  Real   Count  Test
 ======================  =======  ======  =====  =====  ===================================
-{0,1}, split on         2,200    4,661   4,309  2,432  ``cycles_guard_noise_depth01``
-{0,1}, split on         2,200    5,487   5,317  2,432  ``cycles_guard_mandel_depth01``
-{0,1}, split on         2,200    4,702   4,498  2,432  ``second_candidate_64x64``
-{1,2}, split on         1,984    6,294   6,147  2,564  ``cycles_guard_noise_depth12``
-{1,2}, split on         1,984    7,019   6,988  2,564  ``cycles_guard_mandel_depth12``
-{1,2}, split on         1,984    4,952   5,076  2,564  ``tu_split_on`` (fractal, QP 27)
-{1,2}, split off        1,984    3,741   3,844  1,728  ``tu_split_off`` (fractal, QP 27)
-{2,3}, split on         2,600    8,304   8,222  2,590  ``cycles_guard_noise_depth23``
-{2,3}, split on         2,600    8,644   8,615  2,590  ``cycles_guard_mandel_depth23``
-{3,4}, split on         2,624    6,415   6,361  2,596  ``cycles_guard_noise_depth34``
-{3,4}, split on         2,624    6,519   6,497  2,596  ``cycles_guard_mandel_depth34``
-reset range, split on   2,900    7,395   6,986  2,432  ``cycles_target_noise_reset``
+{0,1}, split on         2,200    4,639   4,289  2,432  ``cycles_guard_noise_depth01``
+{0,1}, split on         2,200    5,466   5,297  2,432  ``cycles_guard_mandel_depth01``
+{0,1}, split on         2,200    4,681   4,478  2,432  ``second_candidate_64x64``
+{1,2}, split on         1,984    6,216   6,068  2,564  ``cycles_guard_noise_depth12``
+{1,2}, split on         1,984    6,935   6,907  2,564  ``cycles_guard_mandel_depth12``
+{1,2}, split on         1,984    4,880   4,997  2,564  ``tu_split_on`` (fractal, QP 27)
+{1,2}, split off        1,984    3,677   3,770  1,728  ``tu_split_off`` (fractal, QP 27)
+{2,3}, split on         2,600    8,056   7,973  2,590  ``cycles_guard_noise_depth23``
+{2,3}, split on         2,600    8,423   8,391  2,590  ``cycles_guard_mandel_depth23``
+{3,4}, split on         2,624    5,926   5,879  2,596  ``cycles_guard_noise_depth34``
+{3,4}, split on         2,624    6,035   6,012  2,596  ``cycles_guard_mandel_depth34``
+reset range, split on   2,900    7,292   6,884  2,432  ``cycles_target_noise_reset``
 ======================  =======  ======  =====  =====  ===================================
 
 The budgets are the architecture's rows for the worst case of each range
 ({2,3} held near 2,600 by the guard) and the design period for the reset
 range.
 
-On average over each picture the real cycles are 1.8 to 3.3 times the
+On average over each picture the real cycles are 1.8 to 3.2 times the
 count, so its check
 (``NominalCheck``) stays off. The count charges the schedule of the
 specification, and the hardware does not run that schedule yet:
@@ -1124,10 +1168,10 @@ specification, and the hardware does not run that schedule yet:
 * The chroma of a hypothesis starts with its luma only where its blocks do not
   depend on the luma winner, and the five candidates go in two groups, so an
   8x8 CU with both hypotheses runs two chroma steps one after the other.
-* The next CU's first request waits until the walk has kept the current CU,
-  finalized it and entered the next one, so the walk, the finalize and the
-  candidate reads sit between one CU's last result and the next CU's first
-  job.
+* The next CU enters the evaluation only after the current CU's decision, so
+  its first job reaches a lane several times later than the 2 cycles of the
+  issue bound allow (see Issue). The walk, the candidate reads and the
+  finalize's commits and list are off that path.
 * A dependent block on the block path pays ``LaneFirstBeat`` (4 cycles)
   between the accept and its first prediction beat on top of the lane latency
   and the 2-cycle issue. The shortest chain is therefore 34, 70 and 216 cycles

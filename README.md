@@ -132,9 +132,9 @@ build.
 | tpz_rmd unit tests | 14 passed, 0 failed | `make test-rmd` |
 | tpz_fetch unit tests | 17 passed, 0 failed | `make test-fetch` |
 | RAM wrapper tests, behavioural against macro tiling | 18 passed, 0 failed | `make test-ram` |
-| CTU period, 10-bit noise at QP 22, 200-cycle latency and 10% stalls, default guard limits, depths {3,4} / {2,3} / {1,2} / {0,1} / reset range (target 3,000) | mean 6,415 / 8,304 / 6,294 / 4,661 / 7,395, worst 6,605 / 8,689 / 6,432 / 4,762 / 7,700 cycles | `make test-top` (cycles_guard_noise_depth34, 23, 12, 01, cycles_target_noise_reset) |
-| The same on the fractal at QP 27, {3,4} / {2,3} / {1,2} / {0,1} | mean 6,519 / 8,644 / 7,019 / 5,487 cycles | `make test-top` (cycles_guard_mandel_*) |
-| Nominal count of the noise CTUs, and the encoder's real cycles from first job to last result | count 2,596 / 2,590 / 2,564 / 2,432 / 2,432, never above GUARD_FALLBACK; real 6,361 / 8,222 / 6,147 / 4,309 / 6,986 mean | `make test-top` (same tests, tpz_tree_chk) |
+| CTU period, 10-bit noise at QP 22, 200-cycle latency and 10% stalls, default guard limits, depths {3,4} / {2,3} / {1,2} / {0,1} / reset range (target 3,000) | mean 5,926 / 8,056 / 6,216 / 4,639 / 7,292, worst 6,128 / 8,405 / 6,349 / 4,739 / 7,602 cycles | `make test-top` (cycles_guard_noise_depth34, 23, 12, 01, cycles_target_noise_reset) |
+| The same on the fractal at QP 27, {3,4} / {2,3} / {1,2} / {0,1} | mean 6,035 / 8,423 / 6,935 / 5,466 cycles | `make test-top` (cycles_guard_mandel_*) |
+| Nominal count of the noise CTUs, and the encoder's real cycles from first job to last result | count 2,596 / 2,590 / 2,564 / 2,432 / 2,432, never above GUARD_FALLBACK; real 5,879 / 7,973 / 6,068 / 4,289 / 6,884 mean | `make test-top` (same tests, tpz_tree_chk) |
 | RDO lane latency of a chain job from the first prediction beat (accept + 4), 4x4 block path / 8x8 / 16x16 / 32x32 (limits 28, 64, 210) | 9 / 28 / 64 / 210 cycles, also behind one or two background blocks of any size, and the same from the first offer | `make test-rdo` (latency_*) |
 | Issue of a dependent job, result taken to job on the lane port (architecture: 2) | at most 2 cycles for every request offered before its result, 4 cycles for one offered after it, as chroma blocks and the next 32x32 block of a candidate still are | `make test-top` (tpz_tree_chk, a_issue_delay) |
 | 4x4 loop turn, first prediction beat of one loop job to that of a job spliced from it (architecture: 9) | 9 cycles, 10 for the second job of a lane's pair, also with blocks predicted on both lanes; asserted on every loop job whose original was loaded when it was taken | `make test-rdo` (loop_chain*) |
@@ -154,8 +154,8 @@ build.
 Targets not met:
 
 - Target 1 is missed by two to three times. With the default guard limits
-  the CTU period is 4,661 to 8,304 cycles on 10-bit noise at QP 22 and 5,487
-  to 8,644 on the fractal at QP 27 over the four two-depth ranges (`make
+  the CTU period is 4,639 to 8,056 cycles on 10-bit noise at QP 22 and 5,466
+  to 8,423 on the fractal at QP 27 over the four two-depth ranges (`make
   test-top`, cycles_guard_*, listed as known failures). The best figures of
   earlier builds were 4,901 to 6,776 on the noise picture. The 1920x1080
   picture of `make perf` ran at 6,668 cycles per CTU with a mean period of
@@ -163,7 +163,7 @@ Targets not met:
   pictures of `make perf` (noise and fractal in {3,4}) have not been run to
   the end on this build.
 - The nominal count never exceeds GUARD_FALLBACK, but the real cycles of the
-  encoder are 1.8 to 3.3 times the count, so the guard does not bound the CTU
+  encoder are 1.8 to 3.2 times the count, so the guard does not bound the CTU
   time yet. tpz_tree's checker compares the two, and that assertion stays
   switched off, with the reason in its bind file. The count charges the
   schedule of the specification, which the hardware does not run yet (see
@@ -195,14 +195,15 @@ Features not built yet:
 - In tpz_tree: the two evaluation contexts (a CU's unsplit hypotheses beside
   its children's subtree, with scratch per context and the 64x64 transform
   split decided per 32x32 node), the next CU's first job issued within 2
-  cycles of the result it waits for (today the walk, the finalize and the
-  candidate reads sit between them), chroma of every hypothesis started with
-  its luma and chosen after the luma decision among the winner's legal
-  modes, chroma of a decided CU beside the next CU's luma, the first PU of
-  the next 8x8 CU predicted from the 2Nx2N reconstruction, and early
-  requests for chroma blocks and for the next 32x32 block of a 64x64
-  candidate. The five chroma candidates go in two groups over the free
-  scratch slots.
+  cycles of the result it waits for (the walk and the finalize now run beside
+  the evaluation, but the next CU still starts only after the current CU's
+  decision, 13 cycles on average after a fallback CU's last result in `make
+  test-top`, cycles_guard_noise_depth34), chroma of every hypothesis started
+  with its luma and chosen after the luma decision among the winner's legal
+  modes, chroma of a decided CU beside the next CU's luma, the first PU of the
+  next 8x8 CU predicted from the 2Nx2N reconstruction, and early requests for
+  chroma blocks and for the next 32x32 block of a 64x64 candidate. The five
+  chroma candidates go in two groups over the free scratch slots.
 - tpz_pre's depth ranges, TU depth limits and seeds are not used, and the
   fast decisions (early RDO skip, RQT early termination) are not built, so
   the search covers the picture's whole depth range. The early skip is

@@ -773,18 +773,53 @@ slot are back. No step waits for jobs that its decision does not need.
   edges still go into slot 3's map through the normal result writes. A chosen
   split sets all four ``split`` bits of the CU, and the finalize commits it
   from the loop store as four 4x4 words.
-* 2Nx2N chroma (``tpz_tree_chroma``). The candidates go in two groups, four
-  candidates and then the last one, each candidate with its Cb and Cr blocks
-  on one lane. The next chroma block of a group waits for the group's own
-  results. The chroma needs the luma winner's mode and, above 8x8, its split.
-  Where the blocks do not depend on the split (8x8 CUs, 16x16 CUs without the
-  split trial, and any CU with one candidate and no trial), we start the
-  chroma with the luma in the first candidate's mode. If another candidate
-  wins, the chroma runs again in the winner's mode once the first run is
-  done, and the first run's results are dropped. 32x32 and 64x64 CUs with
-  more than one candidate wait for the winner, because their chroma would
-  hold up the luma candidates in the lanes. Every chroma job is a background
-  job, so a lane reads the luma chains out ahead of it.
+* Chroma of an 8x8 CU (``tpz_tree_chroma``). The five chroma modes a
+  hypothesis may code depend on its luma winner, so we keep the J of every
+  chroma mode we run and pick the mode once the luma is decided. In an 8x8 CU
+  the chroma is one 4x4 block per component whatever the luma decides, its
+  references lie outside the CU, and both hypotheses code the same blocks.
+  Every mode that some winner can make legal therefore runs once from the
+  CU's start: planar, 26, 10, DC, 34, the mode of each 2Nx2N candidate and of
+  each candidate of NxN PU 0, at most ten. A mode is a pair of speculative
+  loop jobs, Cb on lane 0 and Cr on lane 1, in the same loop slot of both
+  lanes, and carries its table entry in ``cbf_idx``. The chroma unit adds up
+  each entry's SSE, rate and coded block flags as the results come back, and
+  the reconstructions stay in the loop stores.
+
+  Beside the NxN PUs the modes take loop slots 8 to 15 and then slot 1, which
+  PU 0 never uses. Beside the split trial, which takes slots 8 to 11 of lane 1,
+  they take slots 0 to 7. Only a tenth mode finds no slot, and it can only be
+  the second candidate of PU 0. It runs in slot 1 once PU 0 has chosen that
+  candidate, because the ninth mode in slot 1, PU 0's first candidate, is then
+  legal for no winner.
+
+  When the 2Nx2N luma is decided, or PU 0 for the NxN hypothesis, the unit
+  compares the J of the winner's five legal modes in index order, each as soon
+  as its entry is back, with ``CHROMA_DM`` for index 4 and ``CHROMA_OTHER``
+  otherwise. The choice is therefore the one of the specification, and no
+  mode runs twice. The winner's held edges go through the loop edge port of
+  ``tpz_tree_lanes`` into the chroma maps of slot 0 (2Nx2N) or slot 1 (NxN),
+  from which the finalize copies them, and the finalize commits its two
+  chroma words from the loop slot. A hypothesis whose luma mode the other one
+  has already picked for takes that choice as it is.
+
+  The runs are the last requests of the evaluation, behind the luma
+  candidates, and at most eight are in flight, so that they never fill the
+  flight table or the pool ahead of the luma and NxN chains. A CU's runs start
+  once no run of the previous CU is out, so every result that comes back
+  belongs to the current table.
+* Chroma of larger CUs. The winner's candidates go in two groups over the
+  free scratch slots, four candidates and then the last one, each candidate
+  with its Cb and Cr blocks on one lane. The next chroma block of a group
+  waits for the group's own results. The chroma needs the luma winner's mode
+  and its split. Where the blocks do not depend on the split (16x16 CUs
+  without the split trial, and any CU with one candidate and no trial), we
+  start the chroma with the luma in the first candidate's mode. If another
+  candidate wins, the chroma runs again in the winner's mode once the first
+  run is done, and the first run's results are dropped. 32x32 and 64x64 CUs
+  with more than one candidate wait for the winner, because their chroma
+  would hold up the luma candidates in the lanes. Every chroma job is a
+  background job, so a lane reads the luma chains out ahead of it.
 * NxN (``tpz_tree_nxn``). Every candidate of a PU is a 4x4 loop job, which
   writes its levels and samples into a slot of its lane's loop store rather
   than into a scratch buffer. Candidate a always runs on lane 0 and candidate b
@@ -834,16 +869,12 @@ slot are back. No step waits for jobs that its decision does not need.
   read on entry, because the mode map lookup follows the PU being decided
   while the NxN unit runs.
 
-  The 2Nx2N chroma runs beside the PUs. The NxN chroma needs only the mode of
-  PU 0 and the references outside the CU. It starts once PU 0, the 2Nx2N luma
-  and the 2Nx2N chroma are decided, and runs beside PUs 1 to 3. When PU 0
-  takes the 2Nx2N luma mode, the NxN chroma would code the same 4x4 blocks in
-  the same modes, so it takes the 2Nx2N chroma result as it is.
+  The chroma modes run beside the PUs. The NxN chroma needs only the mode of
+  PU 0, so it is picked as soon as PU 0 is decided and its entries are back.
 
 The evaluation has one request port, taken in this order: luma chain jobs,
-NxN PUs, chroma, and last the luma candidates that no later job waits on. In
-an 8x8 CU the chroma is a longer path than the second and third luma
-candidates, so it goes first.
+NxN PUs, the chroma groups of a larger CU, the luma candidates that no later
+job waits on, and last the chroma runs of an 8x8 CU.
 
 For an 8x8 CU with both hypotheses the order is therefore:
 
@@ -851,15 +882,16 @@ For an 8x8 CU with both hypotheses the order is therefore:
 Work                        Starts after
 ==========================  ==========================================
 2Nx2N luma, 3 candidates    CU entry
-2Nx2N chroma                CU entry, again after the luma winner if
-                            the first candidate loses
+chroma modes                CU entry, once the previous CU's runs
+                            are back
 NxN PU 0                    CU entry, once the previous CU's NxN jobs
                             are back
 NxN PU 1                    PU 0 taken
 NxN PU 2                    PU 1 taken and PU 0 decided
 NxN PU 3                    PU 2 taken and PU 1 decided
-NxN chroma                  PU 0, the 2Nx2N luma and the 2Nx2N chroma
-2Nx2N against NxN           PU 3 and the NxN chroma
+NxN chroma choice           PU 0 and its legal modes
+2Nx2N chroma choice         2Nx2N luma and its legal modes
+2Nx2N against NxN           PU 3 and both chroma choices
 ==========================  ==========================================
 
 A PU's decision is in the NxN unit's registers 14 cycles after its first
@@ -870,8 +902,7 @@ With the result port shared by the four jobs of a PU, a traced simulation of
 one 64x64 noise CTU at depths 3 and 4 (a one-off run, not a make target)
 showed about 11 cycles per PU from the decision of PU 0 to that of PU 3, and
 63 to 68 cycles from CU entry to the last PU edge write. The CU took about
-150 cycles there, because the two chroma runs go one after the other in
-``tpz_tree_chroma`` (about 80 and 55 cycles).
+150 cycles there, when the chroma still ran after the luma decisions.
 
 J is computed in a pipeline (``tpz_tree_rdcost``). The 28x24 product of lambda
 and rate is built from four 14x12 partial products, and the ``>> 12`` applies
@@ -893,17 +924,28 @@ first luma candidate         0, with its chosen split forms copied in
 second and third candidate   1 and 2
 transform split trial        3
 NxN PU winners' edges        slot 3's luma map, no scratch buffer
-chroma candidates            every slot but the current best and
-                             the held 2Nx2N chroma winner
+8x8 chroma modes             loop slots, no scratch buffer
+8x8 chroma winners' edges    chroma maps of slots 0 (2Nx2N) and 1 (NxN)
+chroma of a larger CU        every slot but the current best
 ===========================  =====================================
 
 Luma and chroma words sit at different addresses, so a slot can hold the luma
-of one hypothesis and the chroma of another. This is what lets the NxN chroma
-run beside the NxN PUs. A job waits while a commit of its lane that reads its
-words is queued or running, and a loop job waits in the same way while a
-commit of its lane still reads its loop slot. A commit waits while a commit of
-the other lane that writes its words is running. Commits keep program order
-in one queue.
+of one hypothesis and the chroma of another. The chroma modes of an 8x8 CU
+need ten 4x4 reconstructions per component at most, which the four scratch
+buffers cannot hold, so they stay in the loop stores:
+
+===================  ==================  ==========================
+CU                   NxN PUs, trial      Chroma modes
+===================  ==================  ==========================
+NxN hypothesis       NxN in 0, 2 to 7    8 to 15, then 1
+split trial          lane 1, 8 to 11     0 to 7
+2Nx2N alone          none                8 to 15
+===================  ==================  ==========================
+
+A job waits while a commit of its lane that reads its words is queued or
+running, and a loop job waits in the same way while a commit of its lane still
+reads its loop slot. A commit waits while a commit of the other lane that
+writes its words is running. Commits keep program order in one queue.
 
 Finalize
 ~~~~~~~~
@@ -1165,9 +1207,11 @@ specification, and the hardware does not run that schedule yet:
 
 * A CU's unsplit hypotheses are evaluated after its children rather than
   beside them, so the two chains add up where the count takes the longer.
-* The chroma of a hypothesis starts with its luma only where its blocks do not
-  depend on the luma winner, and the five candidates go in two groups, so an
-  8x8 CU with both hypotheses runs two chroma steps one after the other.
+* The chroma of a CU from 16x16 up starts with its luma only where its blocks
+  do not depend on the luma winner, and its five candidates go in two groups
+  after the luma decision. An 8x8 CU runs its chroma modes from its start, but
+  its chroma pick (the comparison and two edge writes) still follows its luma
+  decision.
 * The next CU enters the evaluation only after the current CU's decision, so
   its first job reaches a lane several times later than the 2 cycles of the
   issue bound allow (see Issue). The walk, the candidate reads and the

@@ -310,6 +310,7 @@ module tpz_tree
   logic loop_edge_lane;
   logic [LoopSlotW-1:0] loop_edge_slot;
   logic [MapW-1:0] loop_edge_map;
+  comp_e loop_edge_comp;
   logic [3:0] loop_edge_x4;
   logic [3:0] loop_edge_y4;
   logic loop_edge_ready;
@@ -373,6 +374,7 @@ module tpz_tree
       .loop_edge_lane  (loop_edge_lane),
       .loop_edge_slot  (loop_edge_slot),
       .loop_edge_map   (loop_edge_map),
+      .loop_edge_comp  (loop_edge_comp),
       .loop_edge_x4    (loop_edge_x4),
       .loop_edge_y4    (loop_edge_y4),
       .loop_edge_ready (loop_edge_ready),
@@ -461,6 +463,7 @@ module tpz_tree
       .loop_edge_lane  (loop_edge_lane),
       .loop_edge_slot  (loop_edge_slot),
       .loop_edge_map   (loop_edge_map),
+      .loop_edge_comp  (loop_edge_comp),
       .loop_edge_x4    (loop_edge_x4),
       .loop_edge_y4    (loop_edge_y4),
       .loop_edge_ready (loop_edge_ready),

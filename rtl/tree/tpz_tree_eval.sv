@@ -1,11 +1,11 @@
 // Unsplit hypotheses of one CU. The 2Nx2N luma runs in tpz_tree_luma, the NxN
 // PUs in tpz_tree_nxn beside it and the chroma of both in tpz_tree_chroma.
-// Where the chroma blocks do not depend on the luma split, the chroma starts
-// with the luma in the first candidate's mode and runs again only if another
-// candidate wins. The NxN chroma starts once PU 0 and the 2Nx2N luma are
-// decided. When the walk keeps the CU, tpz_tree_fin commits the winner and
-// writes its list, and the next CU may start as soon as the mode map is
-// filled, while the copies, commits and list of the kept CU go on.
+// An 8x8 CU runs its chroma modes from its start, and each hypothesis picks
+// its chroma mode once its own luma is decided. A larger CU starts its chroma
+// with the luma where the blocks do not depend on the luma split. When the walk
+// keeps the CU, tpz_tree_fin commits the winner and writes its list, and the
+// next CU may start as soon as the mode map is filled, while the copies,
+// commits and list of the kept CU go on.
 module tpz_tree_eval
   import tpz_pkg::*;
   import tpz_tree_pkg::*;
@@ -50,13 +50,14 @@ module tpz_tree_eval
     input  done_t done,
 
     // Map copies
-    output logic                 loop_edge_valid,
-    output logic                 loop_edge_lane,
-    output logic [LoopSlotW-1:0] loop_edge_slot,
-    output logic [     MapW-1:0] loop_edge_map,
-    output logic [          3:0] loop_edge_x4,
-    output logic [          3:0] loop_edge_y4,
-    input  logic                 loop_edge_ready,
+    output logic                  loop_edge_valid,
+    output logic                  loop_edge_lane,
+    output logic  [LoopSlotW-1:0] loop_edge_slot,
+    output logic  [     MapW-1:0] loop_edge_map,
+    output comp_e                 loop_edge_comp,
+    output logic  [          3:0] loop_edge_x4,
+    output logic  [          3:0] loop_edge_y4,
+    input  logic                  loop_edge_ready,
 
     output logic             copy_valid,
     output logic  [MapW-1:0] copy_from,
@@ -109,7 +110,6 @@ module tpz_tree_eval
   logic req_hold;
   logic port_ready;
   logic chroma_go;
-  logic chroma_nxn;
   logic chroma_done;
   hyp_t hyp_2n;
   hyp_t hyp_nxn;
@@ -241,6 +241,10 @@ module tpz_tree_eval
   logic pu_take;
   logic nxn_edge_valid;
   logic nxn_edge_ready;
+  logic nxn_edge_lane;
+  logic [LoopSlotW-1:0] nxn_edge_slot;
+  logic [3:0] nxn_edge_x4;
+  logic [3:0] nxn_edge_y4;
   logic pu0_done;
   mode_t pu0_mode;
   logic nxn_finish;
@@ -273,10 +277,10 @@ module tpz_tree_eval
       .done_valid   (done_valid),
       .done         (done),
       .edge_valid   (nxn_edge_valid),
-      .edge_lane    (loop_edge_lane),
-      .edge_slot    (loop_edge_slot),
-      .edge_x4      (loop_edge_x4),
-      .edge_y4      (loop_edge_y4),
+      .edge_lane    (nxn_edge_lane),
+      .edge_slot    (nxn_edge_slot),
+      .edge_x4      (nxn_edge_x4),
+      .edge_y4      (nxn_edge_y4),
       .edge_ready   (nxn_edge_ready),
       .pu0_done     (pu0_done),
       .pu0_mode     (pu0_mode),
@@ -289,10 +293,22 @@ module tpz_tree_eval
       .win_rate     (nxn_rate)
   );
 
-  // Held PU edges go into the NxN slot's map. They must not meet a luma copy,
-  // and the split copy is the only one that can come while the NxN unit runs.
-  assign loop_edge_valid = nxn_edge_valid && !split_copy;
-  assign loop_edge_map = MapW'(NxnSlot);
+  // Held PU edges go into the NxN slot's map, and the held chroma edges of a
+  // loop winner into the map of its hypothesis. They must not meet a luma
+  // copy, and the split copy is the only one that can come while they run.
+  logic chroma_edge_valid;
+  logic chroma_edge_lane;
+  logic [LoopSlotW-1:0] chroma_edge_slot;
+  comp_e chroma_edge_comp;
+  logic chroma_nxn;
+
+  assign loop_edge_valid = (nxn_edge_valid || chroma_edge_valid) && !split_copy;
+  assign loop_edge_lane = nxn_edge_valid ? nxn_edge_lane : chroma_edge_lane;
+  assign loop_edge_slot = nxn_edge_valid ? nxn_edge_slot : chroma_edge_slot;
+  assign loop_edge_map = nxn_edge_valid ? MapW'(NxnSlot) : MapW'(chroma_nxn);
+  assign loop_edge_comp = nxn_edge_valid ? CompY : chroma_edge_comp;
+  assign loop_edge_x4 = nxn_edge_valid ? nxn_edge_x4 : {1'b0, cx4[3:1]};
+  assign loop_edge_y4 = nxn_edge_valid ? nxn_edge_y4 : {1'b0, cy4[3:1]};
   assign nxn_edge_ready = loop_edge_ready && !split_copy;
 
   // J comparison of the two hypotheses
@@ -315,12 +331,12 @@ module tpz_tree_eval
       .done       (cmp_done)
   );
 
-  // Chroma candidates
-  logic held_valid;
-  logic [1:0] held_slot;
+  // Chroma
+  logic cu_8x8;
   mode_t chroma_luma;
   logic [3:0] chroma_split;
   logic chroma_valid;
+  logic chroma_late;
   req_t chroma_req;
   logic chroma_take;
   logic chroma_idle;
@@ -328,49 +344,71 @@ module tpz_tree_eval
   logic [2:0] chroma_best_cand;
   logic [DistW-1:0] chroma_best_dist;
   logic [CostSumW-1:0] chroma_best_rate;
+  logic [1:0][15:0] chroma_best_cbf;
+  logic chroma_best_loop;
+  logic [LoopSlotW-1:0] chroma_best_loop_slot;
+
+  assign cu_8x8 = clog2 == 3'd3;
 
   tpz_tree_chroma u_chroma (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .lambda     (lambda),
-      .dm_cost    (CostSumW'(cost[CostChromaDm])),
-      .other_cost (CostSumW'(cost[CostChromaOther])),
-      .start      (chroma_go),
-      .fallback   (fb),
-      .held_valid (held_valid),
-      .held_slot  (held_slot),
-      .luma_mode  (chroma_luma),
-      .cu_x4      (cx4),
-      .cu_y4      (cy4),
-      .cu_log2    (clog2),
-      .split      (chroma_split),
-      .nxn        (chroma_nxn),
-      .idle       (chroma_idle),
-      .done       (chroma_done),
-      .best_slot  (chroma_best_slot),
-      .best_dist  (chroma_best_dist),
-      .best_rate  (chroma_best_rate),
-      .best_cand  (chroma_best_cand),
-      .req_valid  (chroma_valid),
-      .req        (chroma_req),
-      .take       (chroma_take),
-      .acc_dist   (acc_dist[NumAccs-1:ScratchSlots]),
-      .acc_rate   (acc_rate[NumAccs-1:ScratchSlots]),
-      .acc_pending(acc_pending[NumAccs-1:ScratchSlots]),
-      .clear      (chroma_clear)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .lambda        (lambda),
+      .dm_cost       (CostSumW'(cost[CostChromaDm])),
+      .other_cost    (CostSumW'(cost[CostChromaOther])),
+      .cu_x4         (cx4),
+      .cu_y4         (cy4),
+      .cu_log2       (clog2),
+      .fallback      (fb),
+      .cu_start      (state == StLumaSetup || state == StPuStart),
+      .upper_slots   (do_nxn || !do_split),
+      .luma_count    (do_2n ? luma_count : 2'd0),
+      .luma_cand     (luma_cand),
+      .pu0_count     (do_nxn ? nxn_count[0] : 2'd0),
+      .pu0_cand      (nxn_cand[0][1:0]),
+      .pu0_done      (pu0_done),
+      .pu0_mode      (pu0_mode),
+      .start         (chroma_go),
+      .luma_mode     (chroma_luma),
+      .split         (chroma_split),
+      .loop_map      ({1'b0, chroma_nxn}),
+      .idle          (chroma_idle),
+      .done          (chroma_done),
+      .best_slot     (chroma_best_slot),
+      .best_dist     (chroma_best_dist),
+      .best_rate     (chroma_best_rate),
+      .best_cand     (chroma_best_cand),
+      .best_cbf      (chroma_best_cbf),
+      .best_loop     (chroma_best_loop),
+      .best_loop_slot(chroma_best_loop_slot),
+      .req_valid     (chroma_valid),
+      .req_late      (chroma_late),
+      .req           (chroma_req),
+      .take          (chroma_take),
+      .done_valid    (done_valid),
+      .done_in       (done),
+      .edge_valid    (chroma_edge_valid),
+      .edge_lane     (chroma_edge_lane),
+      .edge_slot     (chroma_edge_slot),
+      .edge_comp     (chroma_edge_comp),
+      .edge_ready    (loop_edge_ready && !split_copy && !nxn_edge_valid),
+      .acc_dist      (acc_dist[NumAccs-1:ScratchSlots]),
+      .acc_rate      (acc_rate[NumAccs-1:ScratchSlots]),
+      .acc_pending   (acc_pending[NumAccs-1:ScratchSlots]),
+      .acc_cbf       (chroma_cbf),
+      .clear         (chroma_clear)
   );
 
-  // Luma goes first when both have a job
-  // Request order: luma chain jobs, NxN PUs, chroma, then the other luma
-  // candidates. In an 8x8 CU the chroma is the longest path, so it goes ahead
-  // of the luma candidates that nothing waits on.
+  // Request order: luma chain jobs, NxN PUs, the chroma groups of a larger CU,
+  // the other luma candidates, and last the up-front chroma runs of an 8x8 CU,
+  // which no decision waits on before the luma's.
   logic luma_first;
   logic pu_first;
   logic chroma_first;
 
   assign luma_first = luma_valid && luma_req.chain;
   assign pu_first = !luma_first && pu_valid;
-  assign chroma_first = !luma_first && !pu_valid && chroma_valid;
+  assign chroma_first = !luma_first && !pu_valid && chroma_valid && !(chroma_late && luma_valid);
   assign req_any = luma_valid || pu_valid || chroma_valid;
   assign req = pu_first ? pu_req : chroma_first ? chroma_req : luma_req;
   assign luma_take = luma_valid && !pu_first && !chroma_first && port_ready;
@@ -393,19 +431,25 @@ module tpz_tree_eval
   logic chroma_2n_done;
   logic [DistW-1:0] chroma_2n_dist;
   logic [CostSumW-1:0] chroma_2n_rate;
+  logic luma_2n_done;
+  logic chroma_2n_go;
   logic nxn_chroma_started;
   logic nxn_chroma_done;
   logic nxn_chroma_go;
   logic [DistW-1:0] nxn_chroma_dist;
   logic [CostSumW-1:0] nxn_chroma_rate;
 
-  assign nxn_chroma_go = do_nxn && (state == StPuRun || state == StPuDone) && pu0_done
-      && !nxn_chroma_started && chroma_idle && !chroma_go && (!do_2n || chroma_2n_done);
+  // An 8x8 CU picks each hypothesis' chroma as soon as its luma is decided,
+  // the NxN one from the mode of PU 0
+  assign nxn_chroma_go = do_nxn && (state == StLumaRun || state == StPuRun || state == StPuDone)
+      && pu0_done && !nxn_chroma_started && chroma_idle && !chroma_go;
+  assign chroma_2n_go = cu_8x8 && do_2n && luma_2n_done && !chroma_2n_started && chroma_idle
+      && !chroma_go && !nxn_chroma_go;
 
   // Large blocks are left out because their chroma would hold up the luma
   // candidates in the lanes when it has to run again.
-  assign chroma_2n_early = (luma_count == 2'd1 && !do_split) || clog2 == 3'd3
-      || (clog2 == 3'd4 && !do_split);
+  assign chroma_2n_early = !cu_8x8 && (luma_count == 2'd1 && !do_split
+      || clog2 == 3'd4 && !do_split);
   assign chroma_2n_redo_now = state == StLumaRun && luma_finish && chroma_2n_started
       && luma_win != 2'd0;
 
@@ -420,6 +464,7 @@ module tpz_tree_eval
       chroma_2n_started <= 1'b0;
       chroma_2n_redo <= 1'b0;
       chroma_2n_done <= 1'b0;
+      luma_2n_done <= 1'b0;
       nxn_done <= 1'b0;
     end else begin
       eval_done <= 1'b0;
@@ -443,11 +488,11 @@ module tpz_tree_eval
           chroma_2n_done <= 1'b0;
           chroma_2n_started <= chroma_2n_early;
           chroma_2n_redo <= 1'b0;
+          luma_2n_done <= 1'b0;
           luma_mpm <= mpm_list(left_mode, above_mode);
           if (chroma_2n_early) begin
             chroma_luma <= luma_cand[0];
             chroma_split <= '0;
-            held_valid <= 1'b0;
             chroma_go <= 1'b1;
             chroma_nxn <= 1'b0;
           end
@@ -467,10 +512,10 @@ module tpz_tree_eval
             hyp_2n.mode <= {4{luma_cand[luma_win]}};
             hyp_2n.distortion <= luma_dist;
             hyp_2n.rate <= luma_rate;
-            if (!chroma_2n_started) begin
+            luma_2n_done <= 1'b1;
+            if (!chroma_2n_started && !cu_8x8) begin
               chroma_luma <= luma_cand[luma_win];
               chroma_split <= luma_split;
-              held_valid <= 1'b0;
               chroma_go <= 1'b1;
               chroma_nxn <= 1'b0;
               chroma_2n_started <= 1'b1;
@@ -501,7 +546,7 @@ module tpz_tree_eval
           if (nxn_done) state <= StPuDone;
         end
         StPuDone: begin
-          if (nxn_chroma_done) begin
+          if (nxn_chroma_done && (!do_2n || chroma_2n_done)) begin
             hyp_nxn.distortion <= hyp_nxn.distortion + nxn_chroma_dist;
             hyp_nxn.rate <= hyp_nxn.rate + nxn_chroma_rate + CostSumW'(cost[CostPartNxN]);
             hyp_2n.distortion <= hyp_2n.distortion + chroma_2n_dist;
@@ -549,25 +594,43 @@ module tpz_tree_eval
         hyp_nxn.rate <= nxn_rate;
       end
 
-      // With PU 0 in the 2Nx2N luma mode, the NxN chroma would code the same
-      // 4x4 blocks in the same modes, so it takes the 2Nx2N chroma winner.
-      // Otherwise it runs with that winner held out of its slots.
+      // Both hypotheses of an 8x8 CU code the same 4x4 chroma blocks from the
+      // same references, so a hypothesis whose mode the other one has already
+      // picked for takes that choice as it is
       if (nxn_chroma_go) begin
         nxn_chroma_started <= 1'b1;
-        if (do_2n && pu0_mode == hyp_2n.mode[0]) begin
+        if (do_2n && chroma_2n_done && pu0_mode == hyp_2n.mode[0]) begin
           hyp_nxn.chroma_slot <= hyp_2n.chroma_slot;
           hyp_nxn.chroma_cbf <= hyp_2n.chroma_cbf;
           hyp_nxn.chroma_idx <= hyp_2n.chroma_idx;
+          hyp_nxn.chroma_loop <= hyp_2n.chroma_loop;
+          hyp_nxn.chroma_loop_slot <= hyp_2n.chroma_loop_slot;
           nxn_chroma_dist <= chroma_2n_dist;
           nxn_chroma_rate <= chroma_2n_rate;
           nxn_chroma_done <= 1'b1;
         end else begin
           chroma_luma <= pu0_mode;
           chroma_split <= '0;
-          held_valid <= do_2n;
-          held_slot <= hyp_2n.chroma_slot;
           chroma_go <= 1'b1;
           chroma_nxn <= 1'b1;
+        end
+      end
+      if (chroma_2n_go) begin
+        chroma_2n_started <= 1'b1;
+        if (do_nxn && nxn_chroma_done && pu0_mode == hyp_2n.mode[0]) begin
+          hyp_2n.chroma_slot <= hyp_nxn.chroma_slot;
+          hyp_2n.chroma_cbf <= hyp_nxn.chroma_cbf;
+          hyp_2n.chroma_idx <= hyp_nxn.chroma_idx;
+          hyp_2n.chroma_loop <= hyp_nxn.chroma_loop;
+          hyp_2n.chroma_loop_slot <= hyp_nxn.chroma_loop_slot;
+          chroma_2n_dist <= nxn_chroma_dist;
+          chroma_2n_rate <= nxn_chroma_rate;
+          chroma_2n_done <= 1'b1;
+        end else begin
+          chroma_luma <= hyp_2n.mode[0];
+          chroma_split <= '0;
+          chroma_go <= 1'b1;
+          chroma_nxn <= 1'b0;
         end
       end
 
@@ -583,15 +646,19 @@ module tpz_tree_eval
       if (chroma_done) begin
         if (!chroma_nxn && !chroma_2n_redo && !chroma_2n_redo_now) begin
           hyp_2n.chroma_slot <= chroma_best_slot;
-          hyp_2n.chroma_cbf <= chroma_cbf[chroma_best_slot];
+          hyp_2n.chroma_cbf <= chroma_best_cbf;
           hyp_2n.chroma_idx <= chroma_best_cand;
+          hyp_2n.chroma_loop <= chroma_best_loop;
+          hyp_2n.chroma_loop_slot <= chroma_best_loop_slot;
           chroma_2n_dist <= chroma_best_dist;
           chroma_2n_rate <= chroma_best_rate;
           chroma_2n_done <= 1'b1;
         end else if (chroma_nxn) begin
           hyp_nxn.chroma_slot <= chroma_best_slot;
-          hyp_nxn.chroma_cbf <= chroma_cbf[chroma_best_slot];
+          hyp_nxn.chroma_cbf <= chroma_best_cbf;
           hyp_nxn.chroma_idx <= chroma_best_cand;
+          hyp_nxn.chroma_loop <= chroma_best_loop;
+          hyp_nxn.chroma_loop_slot <= chroma_best_loop_slot;
           nxn_chroma_dist <= chroma_best_dist;
           nxn_chroma_rate <= chroma_best_rate;
           nxn_chroma_done <= 1'b1;
@@ -601,7 +668,7 @@ module tpz_tree_eval
   end
 
   assign nxn_start = do_nxn && (state == StLumaSetup || state == StPuStart);
-  assign cmp_start = state == StPuDone && nxn_chroma_done && do_2n;
+  assign cmp_start = state == StPuDone && nxn_chroma_done && chroma_2n_done && do_2n;
 
   assign hyp_dist  = final_hyp.distortion;
   assign hyp_rate  = final_hyp.rate;

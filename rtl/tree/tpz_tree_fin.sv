@@ -224,6 +224,10 @@ module tpz_tree_fin
     end else begin
       slot = hyp.chroma_slot;
       commit_req.comp = commit_step == luma_commits ? CompCb : CompCr;
+      // A loop winner keeps Cb on lane 0 and Cr on lane 1
+      if (hyp.chroma_loop) slot[0] = commit_req.comp == CompCr;
+      commit_req.from_loop = hyp.chroma_loop;
+      commit_req.loop_slot = hyp.chroma_loop_slot;
       commit_req.x4 = {1'b0, cu_x4[3:1]};
       commit_req.y4 = {1'b0, cu_y4[3:1]};
       commit_req.log2_size = cu_log2 - 3'd1;

@@ -43,13 +43,14 @@ module tpz_tree_lanes
     output done_t done,
 
     // Held edges of a loop slot's newest result into a slot map
-    input  logic                 loop_edge_valid,
-    input  logic                 loop_edge_lane,
-    input  logic [LoopSlotW-1:0] loop_edge_slot,
-    input  logic [     MapW-1:0] loop_edge_map,
-    input  logic [          3:0] loop_edge_x4,
-    input  logic [          3:0] loop_edge_y4,
-    output logic                 loop_edge_ready,
+    input  logic                  loop_edge_valid,
+    input  logic                  loop_edge_lane,
+    input  logic  [LoopSlotW-1:0] loop_edge_slot,
+    input  logic  [     MapW-1:0] loop_edge_map,
+    input  comp_e                 loop_edge_comp,
+    input  logic  [          3:0] loop_edge_x4,
+    input  logic  [          3:0] loop_edge_y4,
+    output logic                  loop_edge_ready,
 
     // Edges of a finished job into its slot map, in the cycle its result is taken
     output logic                          edge_valid,
@@ -464,7 +465,7 @@ module tpz_tree_lanes
       edge_right  = taken.right;
     end else begin
       edge_map = loop_edge_map;
-      edge_comp = CompY;
+      edge_comp = loop_edge_comp;
       edge_x4 = loop_edge_x4;
       edge_y4 = loop_edge_y4;
       edge_log2 = 3'd2;

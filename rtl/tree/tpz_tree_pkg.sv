@@ -87,6 +87,8 @@ package tpz_tree_pkg;
     logic [3:0] split;
     logic [15:0] luma_cbf;
     logic [1:0] chroma_slot;
+    logic chroma_loop;
+    logic [LoopSlotW-1:0] chroma_loop_slot;
     logic [1:0][15:0] chroma_cbf;
     logic [3:0][ModeW-1:0] mode;
     logic [2:0] chroma_idx;

@@ -73,7 +73,9 @@ except where a line below says otherwise.
   the next one in z-order loaded ahead
 - the full encoder search: CUs from 64x64 to 8x8 with NxN at 8x8, implicit
   splits at the picture edge, up to three luma candidates per PU, the
-  transform split of the first-ranked candidate, five chroma candidates,
+  transform split of the first-ranked candidate, five chroma candidates
+  (in an 8x8 CU every mode a winner can make legal runs from the CU's start
+  on the loop path and the mode is picked after the luma decision),
   split against unsplit for every CU, a fixed order for every tie, and the
   nominal count with its chain and beat parts, against which each CU's full
   search and transform split are admitted while the count and the reserve
@@ -198,12 +200,13 @@ Features not built yet:
   cycles of the result it waits for (the walk and the finalize now run beside
   the evaluation, but the next CU still starts only after the current CU's
   decision, 13 cycles on average after a fallback CU's last result in `make
-  test-top`, cycles_guard_noise_depth34), chroma of every hypothesis started
+  test-top`, cycles_guard_noise_depth34), chroma of CUs from 16x16 up started
   with its luma and chosen after the luma decision among the winner's legal
-  modes, chroma of a decided CU beside the next CU's luma, the first PU of the
-  next 8x8 CU predicted from the 2Nx2N reconstruction, and early requests for
-  chroma blocks and for the next 32x32 block of a 64x64 candidate. The five
-  chroma candidates go in two groups over the free scratch slots.
+  modes, chroma of a decided CU beside the next CU's luma, the first PU of
+  the next 8x8 CU predicted from the 2Nx2N reconstruction, and early
+  requests for chroma blocks and for the next 32x32 block of a 64x64
+  candidate. The five chroma candidates of those CUs go in two groups over
+  the free scratch slots after the luma decision.
 - tpz_pre's depth ranges, TU depth limits and seeds are not used, and the
   fast decisions (early RDO skip, RQT early termination) are not built, so
   the search covers the picture's whole depth range. The early skip is

@@ -106,6 +106,7 @@ module tpz_rmd_pred
   logic filter_on;
   cref_t refs;
   cref_t mirrored;
+  sample_t [31:0] left_column;
 
   assign mode = in_tag.mode;
   assign side = 6'(1 << in_tag.log2_size);
@@ -128,6 +129,7 @@ module tpz_rmd_pred
 
     refs = filter_on ? smooth : plain;
     for (int o = 0; o < CrefCount; o++) mirrored[o] = refs[CrefCount-1-o];
+    for (int y = 0; y < 32; y++) left_column[y] = refs[CrefCorner-1-y];
   end
 
   // The second mode of a 4x4 pair has its own short line, k = -4 .. 8, which
@@ -138,6 +140,14 @@ module tpz_rmd_pred
 
   // Four lanes share a row in every block size
   localparam int unsigned RowGroups = Lanes / 4;
+
+  // Reference index of line entry -k in mode m, a constant of the unrolled
+  // loops so that each entry is a plain multiplexer over the modes
+  function automatic int projection(input int k, input int m, input int limit);
+    int t;
+    t = (k * InvAngle[m-11] + 128) >> 8;
+    return (t > limit) ? limit : t;
+  endfunction
 
   function automatic kind_e kind_of(input mode_t value);
     if (value == ModePlanar) return KindPlanar;
@@ -155,7 +165,6 @@ module tpz_rmd_pred
   logic [Lanes-1:0][4:0] s1_frac;
   sample_t [RowGroups-1:0] s1_left;
   sample_t [Lanes-1:0] s1_top;
-  logic [Lanes-1:0][4:0] s1_x;
   logic [Lanes-1:0][4:0] s1_y;
   sample_t s1_corner;
   sample_t s1_left0;
@@ -184,23 +193,21 @@ module tpz_rmd_pred
       // Line entries k >= 0 come from the main side, k < 0 are projected from the other side
       for (int k = 0; k <= 64; k++) s1_line[LineZero+k] <= main_refs[CrefCorner+k];
       for (int k = 1; k <= 32; k++) begin
-        int t;
-        t = 0;
+        sample_t projected;
+        projected = main_refs[CrefCorner];
         for (int m = 11; m <= 25; m++) begin
-          if (mode == 6'(m)) t = (k * InvAngle[m-11] + 128) >> 8;
+          if (mode == 6'(m)) projected = main_refs[CrefCorner-projection(k, m, 64)];
         end
-        if (t > 64) t = 64;
-        s1_line[LineZero-k] <= main_refs[CrefCorner-t];
+        s1_line[LineZero-k] <= projected;
       end
       for (int k = 0; k <= 8; k++) s1_pair_line[PairLineZero+k] <= pair_refs[CrefCorner+k];
       for (int k = 1; k <= 4; k++) begin
-        int t;
-        t = 0;
+        sample_t projected;
+        projected = pair_refs[CrefCorner];
         for (int m = 11; m <= 25; m++) begin
-          if (in_tag.pair_mode == 6'(m)) t = (k * InvAngle[m-11] + 128) >> 8;
+          if (in_tag.pair_mode == 6'(m)) projected = pair_refs[CrefCorner-projection(k, m, 8)];
         end
-        if (t > 8) t = 8;
-        s1_pair_line[PairLineZero-k] <= pair_refs[CrefCorner-t];
+        s1_pair_line[PairLineZero-k] <= projected;
       end
 
       for (int c = 0; c < Lanes; c++) begin
@@ -210,6 +217,7 @@ module tpz_rmd_pred
         logic [4:0] i;
         logic [4:0] j;
         logic signed [12:0] product;
+        logic signed [6:0] angle;
         logic signed [PosW-1:0] index;
         logic second;
         logic lane_vertical;
@@ -223,12 +231,12 @@ module tpz_rmd_pred
         if (second) y = y & 5'd3;
         i = lane_vertical ? x : y;
         j = lane_vertical ? y : x;
-        product = $signed(13'(j) + 13'd1) * 13'(Angle[lane_mode]);
+        angle = 7'(Angle[lane_mode]);
+        product = 13'(signed'({1'b0, 6'(j) + 6'd1}) * angle);
         s1_second[c] <= second;
         index = PosW'(product >>> 5);
         s1_pos[c] <= PosW'(index + PosW'(i) + PosW'(1) + PosW'(LineZero));
         s1_frac[c] <= product[4:0];
-        s1_x[c] <= x;
         s1_y[c] <= y;
 
         // The top sample of a lane depends on the block size alone
@@ -247,13 +255,29 @@ module tpz_rmd_pred
         sample_index = {in_tag.beat, 5'(4 * g)};
         y = 5'(sample_index >> in_tag.log2_size);
         if (in_tag.pair && g >= RowGroups / 2) y = y & 5'd3;
-        s1_left[g] <= refs[CrefCorner-1-int'(y)];
+        s1_left[g] <= left_column[y];
       end
       s1_corner <= refs[CrefCorner];
-      s1_left0 <= refs[CrefCorner-1];
-      s1_top0 <= refs[CrefCorner+1];
-      s1_left_n <= refs[CrefCorner-1-int'(side)];
-      s1_top_n <= refs[CrefCorner+1+int'(side)];
+      s1_left0  <= refs[CrefCorner-1];
+      s1_top0   <= refs[CrefCorner+1];
+      case (in_tag.log2_size)
+        3'd2: begin
+          s1_left_n <= refs[CrefCorner-1-4];
+          s1_top_n  <= refs[CrefCorner+1+4];
+        end
+        3'd3: begin
+          s1_left_n <= refs[CrefCorner-1-8];
+          s1_top_n  <= refs[CrefCorner+1+8];
+        end
+        3'd4: begin
+          s1_left_n <= refs[CrefCorner-1-16];
+          s1_top_n  <= refs[CrefCorner+1+16];
+        end
+        default: begin
+          s1_left_n <= refs[CrefCorner-1-32];
+          s1_top_n  <= refs[CrefCorner+1+32];
+        end
+      endcase
       s1_dc <= dc;
     end
   end
@@ -338,6 +362,43 @@ module tpz_rmd_pred
     end
   end
 
+  // Planar row term (x + 1) * (top right - left). The four lanes of a group
+  // share their row, and lane l of group g has x + 1 = 4 * b + l + 1 with b
+  // a part of g, so the group forms 4 * b times its step once and each lane
+  // adds a fixed multiple of one to four.
+  logic [Lanes-1:0][SampleW+8:0] right_part;
+
+  always_comb begin
+    for (int g = 0; g < RowGroups; g++) begin
+      logic signed [SampleW+1:0] step;
+      logic signed [SampleW+8:0] wide;
+      logic signed [SampleW+8:0] group_part;
+      logic signed [SampleW+8:0] lane_part;
+      logic [2:0] group_index;
+      case (s1_tag.log2_size)
+        3'd2: group_index = 3'd0;
+        3'd3: group_index = 3'(g % 2);
+        3'd4: group_index = 3'(g % 4);
+        default: group_index = 3'(g);
+      endcase
+      step = signed'({2'b00, s1_top_n}) - signed'({2'b00, s1_left[g]});
+      wide = (SampleW + 9)'(step);
+      group_part = '0;
+      if (group_index[0]) group_part = group_part + (wide <<< 2);
+      if (group_index[1]) group_part = group_part + (wide <<< 3);
+      if (group_index[2]) group_part = group_part + (wide <<< 4);
+      for (int l = 0; l < 4; l++) begin
+        case (l)
+          0: lane_part = wide;
+          1: lane_part = wide <<< 1;
+          2: lane_part = wide + (wide <<< 1);
+          default: lane_part = wide <<< 2;
+        endcase
+        right_part[4*g+l] = group_part + lane_part;
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (s1_valid) begin
       logic [5:0] size;
@@ -349,43 +410,39 @@ module tpz_rmd_pred
       s2_tag <= s1_tag;
       for (int c = 0; c < Lanes; c++) begin
         logic signed [PlanarW+1:0] planar;
-        logic signed [SampleW+1:0] right_step;
         logic signed [SampleW+1:0] below_step;
-        logic signed [6:0] x_weight;
         logic signed [6:0] y_weight;
-        logic signed [SampleW+8:0] right_part;
         logic signed [SampleW+8:0] below_part;
+        logic x_zero;
         sample_t left;
         mode_t lane_mode;
         left = s1_left[c/4];
+        x_zero = (5'(c) & 5'(size - 6'd1)) == '0;
         lane_mode = s1_second[c] ? s1_tag.pair_mode : s1_tag.mode;
         s2_frac[c] <= s1_frac[c];
 
         // N * (left + top) + (x + 1) * (top right - left) + (y + 1) * (bottom left - top)
-        right_step = signed'({2'b00, s1_top_n}) - signed'({2'b00, left});
         below_step = signed'({2'b00, s1_left_n}) - signed'({2'b00, s1_top[c]});
-        x_weight = signed'({2'b00, s1_x[c]}) + 7'sd1;
         y_weight = signed'({2'b00, s1_y[c]}) + 7'sd1;
-        right_part = x_weight * right_step;
         below_part = y_weight * below_step;
         planar = ((PlanarW + 2)'(left) + (PlanarW + 2)'(s1_top[c])) <<< s1_tag.log2_size;
-        planar = planar + (PlanarW + 2)'(right_part) + (PlanarW + 2)'(below_part) + (PlanarW + 2)'(size);
+        planar = planar + (PlanarW + 2)'(signed'(right_part[c])) + (PlanarW + 2)'(below_part) + (PlanarW + 2)'(size);
 
         s2_use_fixed[c] <= 1'b1;
         case (s1_kind[s1_second[c]])
           KindPlanar: s2_fixed[c] <= sample_t'(planar >>> (s1_tag.log2_size + 3'd1));
           KindDc: begin
-            if (below_32 && s1_x[c] == '0 && s1_y[c] == '0) begin
+            if (below_32 && x_zero && s1_y[c] == '0) begin
               s2_fixed[c] <= sample_t'((EdgeW'(s1_left0) + EdgeW'({s1_dc, 1'b0}) + EdgeW'(s1_top0)
                                         + EdgeW'(2)) >> 2);
             end else if (below_32 && s1_y[c] == '0) begin
               s2_fixed[c] <= sample_t'((EdgeW'(s1_top[c]) + three_dc + EdgeW'(2)) >> 2);
-            end else if (below_32 && s1_x[c] == '0) begin
+            end else if (below_32 && x_zero) begin
               s2_fixed[c] <= sample_t'((EdgeW'(left) + three_dc + EdgeW'(2)) >> 2);
             end else s2_fixed[c] <= s1_dc;
           end
           default: begin
-            if (below_32 && lane_mode == ModeVer && s1_x[c] == '0) begin
+            if (below_32 && lane_mode == ModeVer && x_zero) begin
               s2_fixed[c] <= edge_clip(s1_top0, left, s1_corner, bit_depth_10);
             end else if (below_32 && lane_mode == ModeHor && s1_y[c] == '0) begin
               s2_fixed[c] <= edge_clip(s1_left0, s1_top[c], s1_corner, bit_depth_10);

@@ -23,32 +23,28 @@ module tpz_rmd_satd
     output logic      [SatdW-1:0] pair_satd
 );
 
-  localparam int unsigned HorW = ResidW + 4;
-  localparam int unsigned CoefW = HorW + 3;
-  localparam int unsigned PartW = CoefW + 3;
+  // Widths hold the largest magnitudes exactly: a residual is within 1,023,
+  // and each 4-point transform adds two bits and each 8-point one three
+  localparam int unsigned RowW = ResidW + 2;
+  localparam int unsigned HorW = ResidW + 3;
+  localparam int unsigned SmallW = ResidW + 4;
+  localparam int unsigned CoefW = ResidW + 6;
+  localparam int unsigned PartW = CoefW + 2;
   localparam int unsigned BlockW = PartW + 3;
   localparam int unsigned Groups = Lanes / 8;
 
+  typedef logic signed [RowW-1:0] row_t;
   typedef logic signed [HorW-1:0] hor_t;
+  typedef logic signed [SmallW-1:0] small_t;
   typedef logic signed [CoefW-1:0] coef_t;
 
-  function automatic logic [3:0][HorW-1:0] hadamard4(input logic [3:0][HorW-1:0] x);
-    hor_t s0, s1, s2, s3;
-    s0 = hor_t'(x[0]) + hor_t'(x[2]);
-    s1 = hor_t'(x[1]) + hor_t'(x[3]);
-    s2 = hor_t'(x[0]) - hor_t'(x[2]);
-    s3 = hor_t'(x[1]) - hor_t'(x[3]);
+  function automatic logic [3:0][SmallW-1:0] hadamard4(input logic [3:0][SmallW-1:0] x);
+    small_t s0, s1, s2, s3;
+    s0 = small_t'(x[0]) + small_t'(x[2]);
+    s1 = small_t'(x[1]) + small_t'(x[3]);
+    s2 = small_t'(x[0]) - small_t'(x[2]);
+    s3 = small_t'(x[1]) - small_t'(x[3]);
     return {s2 - s3, s2 + s3, s0 - s1, s0 + s1};
-  endfunction
-
-  function automatic logic [7:0][HorW-1:0] hadamard8(input logic [7:0][HorW-1:0] x);
-    logic [3:0][HorW-1:0] low;
-    logic [3:0][HorW-1:0] high;
-    for (int i = 0; i < 4; i++) begin
-      low[i]  = HorW'(hor_t'(x[i]) + hor_t'(x[i+4]));
-      high[i] = HorW'(hor_t'(x[i]) - hor_t'(x[i+4]));
-    end
-    return {hadamard4(high), hadamard4(low)};
   endfunction
 
   // Stage 1: horizontal transform
@@ -58,7 +54,7 @@ module tpz_rmd_satd
 
   logic small_valid;
   cand_tag_t small_tag;
-  logic [1:0][15:0][HorW-1:0] small_coef;
+  logic [1:0][15:0][SmallW-1:0] small_coef;
 
   // 4x4 results leave two stages earlier than the others. They cannot
   // overtake, because a PU of another size starts only after the PU before
@@ -73,21 +69,32 @@ module tpz_rmd_satd
     end
   end
 
+  // The 8-point transform of a group is the sum and difference of the
+  // 4-point transforms of its halves, which are also the rows of a 4x4 block
   always_ff @(posedge clk) begin
     if (res_valid) begin
-      logic [Lanes-1:0][HorW-1:0] wide;
-      for (int c = 0; c < Lanes; c++) wide[c] = HorW'($signed(res[c]));
-      for (int g = 0; g < Groups; g++) h_row[g*8+:8] <= hadamard8(wide[g*8+:8]);
+      logic [Lanes/4-1:0][3:0][RowW-1:0] quarter;
+      for (int h = 0; h < Lanes / 4; h++) begin
+        logic [3:0][SmallW-1:0] wide;
+        logic [3:0][SmallW-1:0] spectrum;
+        for (int i = 0; i < 4; i++) wide[i] = SmallW'($signed(res[h*4+i]));
+        spectrum = hadamard4(wide);
+        for (int i = 0; i < 4; i++) quarter[h][i] = RowW'(spectrum[i]);
+      end
+      for (int g = 0; g < Groups; g++) begin
+        for (int i = 0; i < 4; i++) begin
+          h_row[g*8+i]   <= HorW'(hor_t'(row_t'(quarter[2*g][i])) + hor_t'(row_t'(quarter[2*g+1][i])));
+          h_row[g*8+4+i] <= HorW'(hor_t'(row_t'(quarter[2*g][i])) - hor_t'(row_t'(quarter[2*g+1][i])));
+        end
+      end
       h_tag <= res_tag;
 
       // Both 4x4 blocks, rows of four lanes, in one stage
       for (int b = 0; b < 2; b++) begin
-        logic [3:0][3:0][HorW-1:0] rows;
-        for (int r = 0; r < 4; r++) rows[r] = hadamard4(wide[b*16+r*4+:4]);
         for (int u = 0; u < 4; u++) begin
-          logic [3:0][HorW-1:0] column;
-          logic [3:0][HorW-1:0] vertical;
-          for (int r = 0; r < 4; r++) column[r] = rows[r][u];
+          logic [3:0][SmallW-1:0] column;
+          logic [3:0][SmallW-1:0] vertical;
+          for (int r = 0; r < 4; r++) column[r] = SmallW'(row_t'(quarter[b*4+r][u]));
           vertical = hadamard4(column);
           for (int k = 0; k < 4; k++) small_coef[b][k*4+u] <= vertical[k];
         end
@@ -229,8 +236,8 @@ module tpz_rmd_satd
         small_sum[b] = '0;
         negatives = '0;
         for (int i = 0; i < 16; i++) begin
-          small_sum[b] = small_sum[b] + PartW'(inverted(coef_t'(hor_t'(small_coef[b][i]))));
-          negatives = negatives + 5'(small_coef[b][i][HorW-1]);
+          small_sum[b] = small_sum[b] + PartW'(inverted(coef_t'(small_t'(small_coef[b][i]))));
+          negatives = negatives + 5'(small_coef[b][i][SmallW-1]);
         end
         small_sum[b] = small_sum[b] + PartW'(negatives);
       end

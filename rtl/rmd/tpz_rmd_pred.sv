@@ -101,7 +101,6 @@ module tpz_rmd_pred
 
   // Stage 1: reference selection, line and lane positions
   mode_t mode;
-  logic [5:0] side;
   logic vertical;
   logic filter_on;
   cref_t refs;
@@ -109,7 +108,6 @@ module tpz_rmd_pred
   sample_t [31:0] left_column;
 
   assign mode = in_tag.mode;
-  assign side = 6'(1 << in_tag.log2_size);
   assign vertical = mode >= 6'd18;
 
   always_comb begin
@@ -149,6 +147,16 @@ module tpz_rmd_pred
     return (t > limit) ? limit : t;
   endfunction
 
+  // Lane l of group g sits in column 4 * b + l of its block
+  function automatic logic [2:0] group_base(input int g, input logic [2:0] log2_size);
+    case (log2_size)
+      3'd2: return 3'd0;
+      3'd3: return 3'(g % 2);
+      3'd4: return 3'(g % 4);
+      default: return 3'(g);
+    endcase
+  endfunction
+
   function automatic kind_e kind_of(input mode_t value);
     if (value == ModePlanar) return KindPlanar;
     if (value == ModeDc) return KindDc;
@@ -160,12 +168,12 @@ module tpz_rmd_pred
   kind_e [1:0] s1_kind;
   logic [LineCount-1:0][SampleW-1:0] s1_line;
   logic [PairLineCount-1:0][SampleW-1:0] s1_pair_line;
-  logic [Lanes-1:0] s1_second;
+  logic [RowGroups-1:0] s1_second;
   logic [Lanes-1:0][PosW-1:0] s1_pos;
   logic [Lanes-1:0][4:0] s1_frac;
   sample_t [RowGroups-1:0] s1_left;
   sample_t [Lanes-1:0] s1_top;
-  logic [Lanes-1:0][4:0] s1_y;
+  logic [RowGroups-1:0][4:0] s1_y;
   sample_t s1_corner;
   sample_t s1_left0;
   sample_t s1_top0;
@@ -210,52 +218,64 @@ module tpz_rmd_pred
         s1_pair_line[PairLineZero-k] <= projected;
       end
 
-      for (int c = 0; c < Lanes; c++) begin
+      // Positions and fractions per group of four lanes, which share a row.
+      // Lane l of group g has x = 4 * b + l, so a horizontal mode gives
+      // (x + 1) * angle as the group's (4 * b + 1) * angle plus l * angle, and
+      // a vertical mode gives the same (y + 1) * angle to the whole group.
+      for (int g = 0; g < RowGroups; g++) begin
         logic [9:0] sample_index;
-        logic [4:0] x;
         logic [4:0] y;
-        logic [4:0] i;
-        logic [4:0] j;
-        logic signed [12:0] product;
+        logic [5:0] weight;
         logic signed [6:0] angle;
-        logic signed [PosW-1:0] index;
+        logic signed [12:0] group_product;
+        logic signed [12:0] triple;
         logic second;
-        logic lane_vertical;
-        mode_t lane_mode;
-        second = in_tag.pair && c >= 16;
-        lane_mode = second ? in_tag.pair_mode : mode;
-        lane_vertical = lane_mode >= 6'd18;
-        sample_index = {in_tag.beat, 5'(c)};
-        x = 5'(c) & 5'(side - 6'd1);
+        logic group_vertical;
+        mode_t group_mode;
+        second = in_tag.pair && g >= RowGroups / 2;
+        group_mode = second ? in_tag.pair_mode : mode;
+        group_vertical = group_mode >= 6'd18;
+        sample_index = {in_tag.beat, 5'(4 * g)};
         y = 5'(sample_index >> in_tag.log2_size);
         if (second) y = y & 5'd3;
-        i = lane_vertical ? x : y;
-        j = lane_vertical ? y : x;
-        angle = 7'(Angle[lane_mode]);
-        product = 13'(signed'({1'b0, 6'(j) + 6'd1}) * angle);
-        s1_second[c] <= second;
-        index = PosW'(product >>> 5);
-        s1_pos[c] <= PosW'(index + PosW'(i) + PosW'(1) + PosW'(LineZero));
-        s1_frac[c] <= product[4:0];
-        s1_y[c] <= y;
+        angle = 7'(Angle[group_mode]);
+        weight = group_vertical ? 6'(y) + 6'd1 : {1'b0, group_base(g, in_tag.log2_size), 2'b01};
+        group_product = 13'(signed'({1'b0, weight}) * angle);
+        triple = 13'(angle) + (13'(angle) <<< 1);
+        s1_second[g] <= second;
+        s1_y[g] <= y;
+        s1_left[g] <= left_column[y];
 
-        // The top sample of a lane depends on the block size alone
+        for (int l = 0; l < 4; l++) begin
+          logic [4:0] x;
+          logic [4:0] i;
+          logic signed [12:0] product;
+          logic signed [PosW-1:0] index;
+          x = {group_base(g, in_tag.log2_size), 2'(l)};
+          i = group_vertical ? x : y;
+          product = group_product;
+          if (!group_vertical) begin
+            case (l)
+              1: product = group_product + 13'(angle);
+              2: product = group_product + (13'(angle) <<< 1);
+              3: product = group_product + triple;
+              default: product = group_product;
+            endcase
+          end
+          index = PosW'(product >>> 5);
+          s1_pos[4*g+l]  <= PosW'(index + PosW'(i) + PosW'(1) + PosW'(LineZero));
+          s1_frac[4*g+l] <= product[4:0];
+        end
+      end
+
+      // The top sample of a lane depends on the block size alone
+      for (int c = 0; c < Lanes; c++) begin
         case (in_tag.log2_size)
           3'd2: s1_top[c] <= refs[CrefCorner+1+(c%4)];
           3'd3: s1_top[c] <= refs[CrefCorner+1+(c%8)];
           3'd4: s1_top[c] <= refs[CrefCorner+1+(c%16)];
           default: s1_top[c] <= refs[CrefCorner+1+c];
         endcase
-      end
-
-      // Left sample of each row in the beat
-      for (int g = 0; g < RowGroups; g++) begin
-        logic [9:0] sample_index;
-        logic [4:0] y;
-        sample_index = {in_tag.beat, 5'(4 * g)};
-        y = 5'(sample_index >> in_tag.log2_size);
-        if (in_tag.pair && g >= RowGroups / 2) y = y & 5'd3;
-        s1_left[g] <= left_column[y];
       end
       s1_corner <= refs[CrefCorner];
       s1_left0  <= refs[CrefCorner-1];
@@ -375,12 +395,7 @@ module tpz_rmd_pred
       logic signed [SampleW+8:0] group_part;
       logic signed [SampleW+8:0] lane_part;
       logic [2:0] group_index;
-      case (s1_tag.log2_size)
-        3'd2: group_index = 3'd0;
-        3'd3: group_index = 3'(g % 2);
-        3'd4: group_index = 3'(g % 4);
-        default: group_index = 3'(g);
-      endcase
+      group_index = group_base(g, s1_tag.log2_size);
       step = signed'({2'b00, s1_top_n}) - signed'({2'b00, s1_left[g]});
       wide = (SampleW + 9)'(step);
       group_part = '0;
@@ -418,24 +433,24 @@ module tpz_rmd_pred
         mode_t lane_mode;
         left = s1_left[c/4];
         x_zero = (5'(c) & 5'(size - 6'd1)) == '0;
-        lane_mode = s1_second[c] ? s1_tag.pair_mode : s1_tag.mode;
+        lane_mode = s1_second[c/4] ? s1_tag.pair_mode : s1_tag.mode;
         s2_frac[c] <= s1_frac[c];
 
         // N * (left + top) + (x + 1) * (top right - left) + (y + 1) * (bottom left - top)
         below_step = signed'({2'b00, s1_left_n}) - signed'({2'b00, s1_top[c]});
-        y_weight = signed'({2'b00, s1_y[c]}) + 7'sd1;
+        y_weight = signed'({2'b00, s1_y[c/4]}) + 7'sd1;
         below_part = y_weight * below_step;
         planar = ((PlanarW + 2)'(left) + (PlanarW + 2)'(s1_top[c])) <<< s1_tag.log2_size;
         planar = planar + (PlanarW + 2)'(signed'(right_part[c])) + (PlanarW + 2)'(below_part) + (PlanarW + 2)'(size);
 
         s2_use_fixed[c] <= 1'b1;
-        case (s1_kind[s1_second[c]])
+        case (s1_kind[s1_second[c/4]])
           KindPlanar: s2_fixed[c] <= sample_t'(planar >>> (s1_tag.log2_size + 3'd1));
           KindDc: begin
-            if (below_32 && x_zero && s1_y[c] == '0) begin
+            if (below_32 && x_zero && s1_y[c/4] == '0) begin
               s2_fixed[c] <= sample_t'((EdgeW'(s1_left0) + EdgeW'({s1_dc, 1'b0}) + EdgeW'(s1_top0)
                                         + EdgeW'(2)) >> 2);
-            end else if (below_32 && s1_y[c] == '0) begin
+            end else if (below_32 && s1_y[c/4] == '0) begin
               s2_fixed[c] <= sample_t'((EdgeW'(s1_top[c]) + three_dc + EdgeW'(2)) >> 2);
             end else if (below_32 && x_zero) begin
               s2_fixed[c] <= sample_t'((EdgeW'(left) + three_dc + EdgeW'(2)) >> 2);
@@ -444,7 +459,7 @@ module tpz_rmd_pred
           default: begin
             if (below_32 && lane_mode == ModeVer && x_zero) begin
               s2_fixed[c] <= edge_clip(s1_top0, left, s1_corner, bit_depth_10);
-            end else if (below_32 && lane_mode == ModeHor && s1_y[c] == '0) begin
+            end else if (below_32 && lane_mode == ModeHor && s1_y[c/4] == '0) begin
               s2_fixed[c] <= edge_clip(s1_left0, s1_top[c], s1_corner, bit_depth_10);
             end else begin
               s2_use_fixed[c] <= 1'b0;

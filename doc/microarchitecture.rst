@@ -130,16 +130,32 @@ of its lanes, and each lane takes its pair from the window at an offset of
 zero to seven. For example, lanes 24 to 31 of row 0 of a 32x32 block in mode 5
 read line entries 14, 14, 15, 15, 16, 16, 17 and 18, each with the entry after
 it, so that slot's window holds entries 14 to 22. This replaces a 97-way
-multiplexer per lane and sample. The blend is computed as
+multiplexer per lane and sample. Each entry of the negative end picks among
+the references that the 15 modes with negative angles project onto it, with
+the reference index written as a constant per mode. An index computed from
+the mode made synthesis build a 129-way multiplexer per entry, which was most
+of the predictor and stopped ABC's area script at 9 GB.
+
+Four neighbouring lanes always share a row, and lane ``l`` of group ``g`` sits
+in column ``4b + l``, where ``b`` depends only on ``g`` and the block size. The
+products ``(x + 1) * angle`` and ``(y + 1) * angle`` that give the line
+positions are therefore formed once per group, and each lane of a horizontal
+mode adds ``l * angle``. The blend is computed as
 ``32 * near + frac * (far - near)`` and planar as
-``N * (left + top) + (x + 1) * (right - left) + (y + 1) * (below - top)``, so
-a lane has three multipliers.
+``N * (left + top) + (x + 1) * (right - left) + (y + 1) * (below - top)``.
+The group forms ``4b * (right - left)`` once and each lane adds one to four
+times the step, so a lane keeps two multipliers, the blend and the below term.
 
 The SATD folds each beat into Hadamard accumulators as it arrives, so one
 candidate takes 32, 8 and 2 cycles on 32x32, 16x16 and 8x8 blocks and half a
 cycle on a 4x4. The rows of a beat that fall into the same 8x8 block, two of a
 16x16 and four of an 8x8, are first combined by butterflies, so every
-accumulator adds one term per beat. tpz_rmd_rank keeps only the three lowest
+accumulator adds one term per beat. The 8-point row transform of eight lanes
+is the sum and difference of the 4-point transforms of its two halves, and
+those are also the row transforms of a 4x4 block, so both sizes share them.
+Every stage is as wide as its largest value, since a residual lies within
+1,023: 13 bits after the 4-point rows, 14 after the 8-point rows, 15 for the
+4x4 coefficients and 17 in the accumulators. tpz_rmd_rank keeps only the three lowest
 costs of a PU, which is all the candidate store and the children's lists need.
 
 4x4 PUs

@@ -382,10 +382,8 @@ module tpz_rmd_pred
     end
   end
 
-  // Planar row term (x + 1) * (top right - left). The four lanes of a group
-  // share their row, and lane l of group g has x + 1 = 4 * b + l + 1 with b
-  // a part of g, so the group forms 4 * b times its step once and each lane
-  // adds a fixed multiple of one to four.
+  // Planar row term (x + 1) * (top right - left), split like the positions
+  // into 4 * b steps per group and one to four steps per lane
   logic [Lanes-1:0][SampleW+8:0] right_part;
 
   always_comb begin

@@ -155,7 +155,13 @@ is the sum and difference of the 4-point transforms of its two halves, and
 those are also the row transforms of a 4x4 block, so both sizes share them.
 Every stage is as wide as its largest value, since a residual lies within
 1,023: 13 bits after the 4-point rows, 14 after the 8-point rows, 15 for the
-4x4 coefficients and 17 in the accumulators. tpz_rmd_rank keeps only the three lowest
+4x4 coefficients and 17 in the accumulators.
+
+Mapped flat by ABC's area script under a 6 GB cap, as ``make synth`` maps a
+block, the predictor came to 141,511 cells and 15,011 um2 at +694 ps, with a
+peak of 3.2 GB (``make synth-unit SYN_UNIT=tpz_rmd_pred`` with
+``SYNTH_HIERARCHICAL=0 ABC_AREA=1``). That run was made before the position
+products were shared per group. tpz_rmd_rank keeps only the three lowest
 costs of a PU, which is all the candidate store and the children's lists need.
 
 4x4 PUs

@@ -6,7 +6,7 @@
 # that runs away fails alone instead of starving the machine.
 SYN_RTL_ROOT ?= $(CURDIR)
 SYN_FLOW_ARGS ?=
-SYN_MEMORY_KB ?= 9000000
+SYN_MEMORY_KB ?= 8000000
 
 # make synth: the whole design, elaborated once and synthesized block by block
 # (SYN_JOBS blocks at a time), then timed as one stitched netlist. A block is
@@ -26,7 +26,6 @@ SYN_BLOCKS ?= u_ctl u_fetch u_pre u_out \
               u_rdo u_rdo.u_lane0 u_rdo.u_lane1 \
               $(foreach lane,0 1,$(foreach block,$(SYN_LANE_BLOCKS),u_rdo.u_lane$(lane).u_$(block)))
 SYN_SPLIT = $(SYN_WORK)/blocks
-SYN_BLOCK_FILES = $(wildcard $(SYN_SPLIT)/*.il)
 
 # make synth-unit: one unit behind a flat-port top, with SYN_STUBS replaced by
 # flops at their ports (for example SYN_UNIT=tpz_tree SYN_STUBS=tpz_tree_edge)
@@ -108,11 +107,13 @@ synth-time: syn-check-flow
 	@echo "Worst path into each register bus:"
 	@cat $(SYN_REPORTS)/buses.rpt
 
-# The top first, so a run stopped early can still be timed, then the largest
-# block first
-synth-blocks: $(foreach file,$(filter %/tpz_top.il,$(SYN_BLOCK_FILES)) \
-                $(filter-out %/tpz_top.il,$(if $(SYN_BLOCK_FILES),$(shell ls -S $(SYN_BLOCK_FILES)))), \
-                $(SYN_WORK)/$(basename $(notdir $(file)))/done)
+# Parents before the blocks below them, the top first, because a missing
+# block leaves everything below it unlinked. A run stopped early can then
+# still be timed over the levels it finished.
+SYN_BLOCK_ORDER = $(if $(wildcard $(SYN_SPLIT)/blocks.txt),$(shell \
+  awk '{ depth = ($$1 == ".") ? -1 : gsub(/\./, "", $$1); print depth, NR, $$2 }' $(SYN_SPLIT)/blocks.txt \
+  | sort -n -k1,1 -k2,2 | awk '!seen[$$3]++ { print $$3 }'))
+synth-blocks: $(foreach name,$(SYN_BLOCK_ORDER),$(SYN_WORK)/$(name)/done)
 
 $(SYN_WORK)/%/done: $(SYN_SPLIT)/%.il
 	rm -rf $(SYN_WORK)/$*

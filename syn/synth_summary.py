@@ -56,12 +56,14 @@ def main():
                   and os.path.exists(stat) and os.path.exists(netlist)}
         if record["done"]:
             record.update(read_stat(stat, block_names))
-        # A block that ran and stopped has its time file, one never run has not
+        # The time file is opened when a block starts and filled when its flow
+        # exits, so a block stopped from outside leaves it empty
         time_file = os.path.join(folder, "time.txt")
-        record["state"] = "failed" if os.path.exists(time_file) else "not run"
+        record["state"] = "stopped" if os.path.exists(time_file) else "not run"
         if os.path.exists(time_file):
             words = open(time_file).read().split()
             if len(words) >= 2 and re.match(r"^[\d.]+$", words[-2]):
+                record["state"] = "failed"
                 record["seconds"] = float(words[-2])
                 record["memory"] = int(words[-1])
         figures[name] = record

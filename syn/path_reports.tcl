@@ -7,16 +7,32 @@ proc bus_of {name} {
   return $name
 }
 
+# Places a path passes through in order, each named by place_of from a pin
+proc path_places {path_end place_of} {
+  set places {}
+  foreach point [get_property $path_end points] {
+    set place [$place_of [get_full_name [get_property $point pin]]]
+    if {[lindex $places end] ne $place} {
+      lappend places $place
+    }
+  }
+  return [join $places " > "]
+}
+
 # Ten worst paths, the worst path into each register bus (the ten worst often
 # all end on one bus, so this shows the next problems as well), the checks of
-# the worst paths and the total negative slack
-proc write_path_reports {path_ends endpoints report_dir path_count} {
+# the worst paths and the total negative slack. With place_of, every path in
+# the first two is followed by the places it crosses.
+proc write_path_reports {path_ends endpoints report_dir path_count {place_of ""}} {
   set report [open $report_dir/paths.rpt w]
   puts $report [format "%-9s %-55s %s" slack startpoint endpoint]
   foreach path_end $path_ends {
     puts $report [format "%-9.1f %-55s %s" [get_property $path_end slack] \
                     [get_full_name [get_property $path_end startpoint]] \
                     [get_full_name [get_property $path_end endpoint]]]
+    if {$place_of ne ""} {
+      puts $report "          [path_places $path_end $place_of]"
+    }
   }
   close $report
 
@@ -33,6 +49,9 @@ proc write_path_reports {path_ends endpoints report_dir path_count} {
     dict set buses $bus 1
     puts $report [format "%-9.1f %-55s %s" [get_property $path_end slack] \
                     [bus_of [get_full_name [get_property $path_end startpoint]]] $bus]
+    if {$place_of ne ""} {
+      puts $report "          [path_places $path_end $place_of]"
+    }
     if {[dict size $buses] >= 25} {
       break
     }

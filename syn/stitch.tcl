@@ -28,6 +28,10 @@ proc block_of {name} {
   return .
 }
 
+proc block_name {name} {
+  return [string map {/ .} [block_of $name]]
+}
+
 # Endpoints are data pins and outputs
 set endpoints [concat [all_registers -data_pins] [all_outputs]]
 set block_endpoints [dict create]
@@ -44,7 +48,7 @@ if {![llength $path_ends]} {
 
 # A later search frees these path ends, so the worst slack is taken now
 set worst_slack [get_property [lindex $path_ends 0] slack]
-write_path_reports $path_ends $endpoints $report_dir $path_count
+write_path_reports $path_ends $endpoints $report_dir $path_count block_name
 
 # Worst slack of the whole design and by block of the endpoint, written last
 # so a run that stops early leaves no slack file

@@ -7,6 +7,9 @@
 SYN_RTL_ROOT ?= $(CURDIR)
 SYN_FLOW_ARGS ?=
 SYN_MEMORY_KB ?= 8000000
+# The stitched timing run holds the whole netlist and ran out of memory at
+# 8 GB, so it has a cap of its own.
+SYN_TIME_MEMORY_KB ?= 12000000
 
 # make synth: the whole design, elaborated once and synthesized block by block
 # (SYN_JOBS blocks at a time), then timed as one stitched netlist. A block is
@@ -93,7 +96,7 @@ synth-elab: syn-check-flow
 synth-time: syn-check-flow
 	mkdir -p $(SYN_REPORTS) $(SYN_WORK)/elab
 	rm -f $(SYN_REPORTS)/*.rpt $(SYN_REPORTS)/slack.txt $(SYN_REPORTS)/summary.txt
-	ulimit -v $(SYN_MEMORY_KB); \
+	ulimit -v $(SYN_TIME_MEMORY_KB); \
 	TPZ_LIBS="$$($(call syn_flow,$(SYN_WORK)/elab,) -s print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
 	TPZ_NETLISTS="$(wildcard $(SYN_WORK)/*/results/asap7/tpz/base/1_2_yosys.v)" \
 	TPZ_SDC=$(CURDIR)/syn/tpz_top.sdc TPZ_REPORT_DIR=$(SYN_REPORTS) \

@@ -358,10 +358,13 @@ constraints, in three steps that can also be run on their own:
 
 ``make synth-blocks``
    synthesizes each block flat in a flow process of its own, ``SYN_JOBS`` at a
-   time, the top first and then the largest. ``SYN_MEMORY_KB`` caps every step
-   (9 GB by default, for one job at a time). A block that fails leaves the
-   others running. The blocks use ABC's area script, because the speed script
-   took three times as long on a block of 33,000 cells.
+   time. The top goes first and every block goes before the blocks below it,
+   because a missing block leaves everything below it unlinked, so a run that
+   is stopped early can still be timed over the levels it finished.
+   ``SYN_MEMORY_KB`` caps every step (8 GB by default, for one job at a
+   time). A block that fails leaves the others running. The blocks use ABC's
+   area script, because the speed script took three times as long on a block
+   of 33,000 cells.
 
 ``make synth-time``
    reads every block netlist into one OpenSTA run, links them under tpz_top
@@ -375,55 +378,60 @@ constraints, in three steps that can also be run on their own:
 (``build/synth``) with the design's cells, flops, macros, area and worst
 slack, a row per unit, and a row per block instance with its run time and
 peak memory. The ten worst paths and the worst path into each register bus
-are written beside it. The target fails when a block is missing, a report is
+are written beside it, each with the blocks it crosses. The target fails when a block is missing, a report is
 missing or no path was timed. A missing block is linked as a black box, so the
 paths into and out of it are not timed, but the rest of the design still is.
 Latches and combinational loops only warn in this flow, so ``make elab`` stays
 the check for those.
 
-The figures below come from the three steps run on the RTL as it stood before
-the rework of tpz_rmd, the transform passes and transposers, the loop path,
-tpz_tree_lanes and the walk that this revision carries, with ``SYN_JOBS=2`` and ``SYN_MEMORY_KB=4800000`` on a machine shared with
-other builds (a load of about 20 on 8 cores). The elaboration ran the same
-flow command and split as ``make synth-elab``, and the blocks were run by
-their own rule in several calls, to finish whole units before tpz_rdo, so
-``make synth`` itself has not been run in one piece. tpz_rmd_pred and tpz_rmd_satd failed in
-ABC at that cap and were run again alone at ``SYN_MEMORY_KB=9000000``, where
-tpz_rmd_satd finished at 4.3 GB and tpz_rmd_pred failed in ABC again at the
-9 GB cap. Eight blocks of tpz_rdo were not run in the session: the forward and
-inverse passes, both transposers, the predictor and the scratch store. The
-target therefore failed. Cells, flops, macros and area count every block
-instance that was synthesized. Slack covers the linked netlist, in which
-tpz_rmd_pred and the eight blocks in each lane are black boxes.
+The figures below come from ``make synth`` with ``SYN_JOBS=1`` and
+``SYN_MEMORY_KB=8000000`` on the RTL of this revision, on a machine shared
+with other synthesis runs. The run was stopped once after its first 16
+blocks, to put the parents of the tpz_rdo blocks first. The remaining blocks
+were then run by their own rule in that order, and ``make synth-time`` timed
+what had finished while the last three were still being synthesized.
+32 of the 35 blocks finished, and the target failed:
+
+- tpz_rmd_pred failed in ABC's area script at the 8 GB cap after 10.4
+  minutes.
+- The inverse column and row passes of the lanes were stopped unfinished at
+  the end of the session.
+- The forward column pass finished (150,172 cells, 6.1 minutes, 2.9 GB)
+  after the timing run had read the netlists, so it is counted below but
+  was a black box in the timing run, as were the three blocks above.
 
 =========  ========  =========  =======  ======  ==========  ======  =================
 Unit       Blocks    Cells      Flops    Macros  Area (um2)  Slack   Longest block run
 =========  ========  =========  =======  ======  ==========  ======  =================
-tpz_ctl    1 of 1    38,435     7,907    0       5,740       +1,384  9.6 min, 0.3 GB
-tpz_fetch  1 of 1    52,645     5,847    65      28,777      +1,241  3.5 min, 0.7 GB
-tpz_pre    1 of 1    84,164     6,717    0       10,040      +1,003  10.4 min, 1.4 GB
-tpz_rmd    4 of 5    369,290    22,654   16      46,298      +647    11.1 min, 3.8 GB
-tpz_tree   4 of 4    440,376    35,211   167     103,117     -163    37.2 min, 3.0 GB
-tpz_rdo    13 of 21  1,721,521  65,999   98      211,438     +490    10.7 min, 1.8 GB
-tpz_out    1 of 1    9,721      1,551    0       1,348       +1,706  0.8 min, 0.2 GB
-tpz_top    1 of 1    0          0        0       0           +978    0.4 min, 0.2 GB
-Total      26 of 35  2,716,152  145,886  346     406,759     -163
+tpz_ctl    1 of 1    38,204     7,907    0       5,906       +1,393  3.7 min, 0.3 GB
+tpz_fetch  1 of 1    52,445     5,847    65      28,760      +1,352  1.7 min, 0.7 GB
+tpz_pre    1 of 1    84,164     6,717    0       10,040      +1,007  4.3 min, 1.4 GB
+tpz_rmd    4 of 5    286,714    22,611   16      38,464      +528    5.1 min, 2.8 GB
+tpz_tree   4 of 4    383,679    35,371   167     98,277      -149    15.2 min, 2.9 GB
+tpz_rdo    19 of 21  2,779,286  125,601  274     372,800     -163    8.2 min, 1.6 GB
+tpz_out    1 of 1    9,705      1,551    0       1,345       +1,706  0.5 min, 0.2 GB
+tpz_top    1 of 1    0          0        0       0           +972    0.1 min, 0.2 GB
+Total      32 of 35  3,634,197  205,605  522     555,593     -163
 =========  ========  =========  =======  ======  ==========  ======  =================
 
 Slack is in ps at 2,600 ps, the worst over the endpoints in the unit, and the
 row of tpz_top covers its outputs. Blocks count the distinct netlists, so the
-RDO blocks that both lanes share count once, while cells count every instance
-(eight instances of the short transforms alone give 756,360 cells).
+RDO blocks that both lanes share count once, while cells count every
+instance. The lane predictor is the largest block of tpz_rdo (200,375 cells,
+7.4 minutes, 4.8 GB), and the forward row pass is 145,192 cells. The two
+transposers are 16,500 cells each with their regfile macros. The stitched
+timing run took 6.5 minutes and 8.9 GB, and with an 8 GB cap it ran out of
+memory, which is why it has a cap of its own (``SYN_TIME_MEMORY_KB``, 12 GB).
 
-The worst path fails by 163 ps and runs from tpz_rdo into tpz_tree in one
-cycle. It starts at ``tag_q`` in the inverse short transform of the loop of
-lane 0, runs through the loop and lane control of tpz_rdo (1,197 ps), then
-through tpz_tree_lanes (1,062 ps) into the bypass flops of the edge banks in
-tpz_tree_edge. The same start reaches the edge gathers with -0.4 ps. Before
-the lane and loop controls were synthesized, the timing run gave +436 ps,
-from ``clog2`` in tpz_tree_eval into the same bypass flops. The stitched timing run took 4.5 minutes and 7.2 GB.
-tpz_rmd_satd took 7.9 minutes alone and 14.9 minutes beside another block,
-so the run times above depend on the load of the machine.
+Every failing endpoint lies in the predictor of a lane or in the bank
+bypass flops of tpz_tree_edge, and every failing path starts at ``tag_q`` of
+the inverse short transform in the loop of lane 1 (total negative slack
+-109,680 ps). The worst path reaches the loop control at 159 ps and the lane
+at 959 ps, enters the lane predictor at 1,378 ps and ends in its projected
+references (``g_projected``) at -163 ps. The same start reaches the
+predictor of lane 0 at -163 ps, the predictors' above row (``above_q``) at
+-150 ps, and through tpz_tree_lanes (from 1,161 ps) the bypass flops of the
+edge banks at -149 ps.
 
 Units behind flat ports
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -143,7 +143,7 @@ build.
 | RDO lane issue interval, 4x4 / 8x8 / 16x16 / 32x32 | 1 / 4 / 16 / 64 cycles | `make test-rdo` |
 | tpz_rmd cycles per CTU with every list at 10, depths {0,1} / {1,2} / {2,3} / {3,4} / 0 to 4 | 2,628 / 2,618 / 2,623 / 2,890 / 6,763 at most | `make test-rmd` (depth_*) |
 | Fetch period per CTU at 200-cycle latency, P010 / 8-bit planar | 1,286 / 1,603 (budget 1,296 / 1,664) | `make test-fetch` (budget_p010, budget_planar8) |
-| Whole design at 2,600 ps, slow corner, before placement, 26 of 35 blocks synthesized, on the RTL before this build's rework of tpz_rmd, the transforms, the loop path, tpz_tree_lanes and the walk (cells, flops, macros, area, worst slack) | 2,716,152 cells, 145,886 flops, 346 macros, 406,759 um2, -163 ps over the linked part; tpz_rmd_pred and 8 blocks of tpz_rdo missing, table per unit in `doc/verification.rst` | `make synth` (steps `synth-elab`, `synth-blocks`, `synth-time`) |
+| Whole design at 2,600 ps, slow corner, before placement, 32 of 35 blocks synthesized on this build's RTL (cells, flops, macros, area, worst slack) | 3,634,197 cells, 205,605 flops, 522 macros, 555,593 um2, -163 ps over the linked part; tpz_rmd_pred and the inverse passes of the lanes missing and the forward column pass not timed, table per unit in `doc/verification.rst` | `make synth` (steps `synth-elab`, `synth-blocks`, `synth-time`) |
 | Formal proofs, unbounded | 5 of 5 proved | `make formal` |
 | Line / branch coverage of the RTL over the top-level tests | 97.4% / 97.7% | `make coverage` |
 | Test plan cover points hit | 39 of 39, none excluded | `make coverage` |
@@ -181,16 +181,17 @@ Targets not met:
 - tpz_rmd takes 6,763 cycles per CTU over the whole depth range at the
   largest caps (`make test-rmd`), which the reset settings use until tpz_pre's
   ranges are wired in. Every two-depth range is under 2,900.
-- `make synth` has not finished the whole design. It synthesizes the design
-  block by block and times the stitched netlist, and 26 of its 35 blocks
-  were synthesized in one session. tpz_rmd_pred fails in ABC at the 9 GB cap
-  (ABC's area script), and eight blocks of tpz_rdo were not run for lack of
-  time: the forward and inverse passes, both transposers, the predictor and
-  the scratch store. Those are black boxes in the timing run.
-- The stitched timing run fails by 163 ps on one path from `tag_q` of the
-  loop's inverse short transform in an RDO lane, through the loop and lane
-  control and tpz_tree_lanes, into the bypass flops of tpz_tree_edge's banks
-  (`make synth`).
+- `make synth` has not finished the whole design. 32 of its 35 blocks were
+  synthesized on this build's RTL at the 8 GB cap. tpz_rmd_pred fails in
+  ABC's area script at that cap after 10 minutes, and the inverse column and
+  row passes of the lanes were not finished in the session. The forward
+  column pass finished after the timing run had started. Those four are black
+  boxes in the timing run.
+- The stitched timing run fails by 163 ps (`make synth`). Every failing path
+  starts at `tag_q` of the loop's inverse short transform in lane 1 and runs
+  through the loop and lane control, either into the projected references
+  and above row of both lanes' predictors (-163 and -150 ps) or through
+  tpz_tree_lanes into the bypass flops of tpz_tree_edge's banks (-149 ps).
 
 Features not built yet:
 
@@ -242,10 +243,10 @@ Known weaknesses:
   to 756,360 cells in `make synth`. tpz_tree came to 307,470 cells with its
   edge maps stubbed (`make synth-unit`), twice an older figure, for a reason
   not yet looked into.
-- The reworked inverse passes, the transposers in regfile macros and the
-  reworked predictor of the lanes have not been synthesized. The transposer
-  choice rests on the macros' and flops' Liberty areas (4,403 against at
-  least 19,330 um2).
+- The reworked inverse passes of the lanes have not been synthesized on their
+  own. In `make synth` on the RTL before the short transforms were reworked,
+  the transposers in regfile macros came to 16,500 cells each and the lane
+  predictor to 200,375 cells.
 - The whole of `.ci/run` has not been run on 2 cores on this build, nor on 8
   cores with ccache. Its first phase is bound by the top-level list with
   coverage counters, whose tests add up to 4,824 s (`.ci/run` on 8 cores),

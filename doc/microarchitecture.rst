@@ -157,8 +157,13 @@ Every stage is as wide as its largest value, since a residual lies within
 1,023: 13 bits after the 4-point rows, 14 after the 8-point rows, 15 for the
 4x4 coefficients and 17 in the accumulators.
 
-Mapped flat by ABC's area script under a 6 GB cap, as ``make synth`` maps a
-block, the predictor came to 141,511 cells and 15,011 um2 at +694 ps, with a
+``make synth-unit SYN_UNIT=tpz_rmd`` gives 383,992 cells, 51,056 um2 and
++293 ps at 2,600 ps, against 410,977 cells and +353 ps before this rework of
+the predictor and the SATD. The predictor takes 114,339 cells (12,944 um2),
+down from about 133,000, and the SATD 111,019 (13,979 um2), down from about
+119,000. The worst path still runs from the SATD's 4x4 result into the
+sorter's costs. Mapped flat by ABC's area script under a 6 GB cap, as
+``make synth`` maps a block, the predictor came to 141,511 cells and 15,011 um2 at +694 ps, with a
 peak of 3.2 GB (``make synth-unit SYN_UNIT=tpz_rmd_pred`` with
 ``SYNTH_HIERARCHICAL=0 ABC_AREA=1``). That run was made before the position
 products were shared per group. tpz_rmd_rank keeps only the three lowest

@@ -234,12 +234,11 @@ Known weaknesses:
 - The 4x4 loop turn is asserted only on loop jobs whose original was in the
   loop path's store when the lane took them. Holding background beats while
   the store loads made the {3,4} period about 100 cycles longer.
-- tpz_rmd was 410,977 cells (`make synth-unit`), most of them in its
-  predictor and SATD. Mapped flat by ABC's area script, as `make synth` maps
-  a block, tpz_rmd_pred now fits in 3.2 GB (141,511 cells, `make synth-unit`
-  with `SYNTH_HIERARCHICAL=0 ABC_AREA=1`), measured before its lane products
-  were shared per group. The whole unit has not been synthesized again since
-  its predictor and SATD were reduced. The eight short 4x4 transforms of the lanes came
+- tpz_rmd is 383,992 cells at +293 ps (`make synth-unit`), of which its
+  predictor takes 114,339 and its SATD 111,019. Mapped flat by ABC's area
+  script, as `make synth` maps a block, tpz_rmd_pred fits in 3.2 GB (141,511
+  cells, `make synth-unit` with `SYNTH_HIERARCHICAL=0 ABC_AREA=1`, measured
+  before its lane products were shared per group). The eight short 4x4 transforms of the lanes came
   to 756,360 cells in `make synth`. tpz_tree came to 307,470 cells with its
   edge maps stubbed (`make synth-unit`), twice an older figure, for a reason
   not yet looked into.

@@ -389,16 +389,9 @@ The figures below come from ``make synth`` with ``SYN_JOBS=1`` and
 with other synthesis runs. The run was stopped once after its first 16
 blocks, to put the parents of the tpz_rdo blocks first. The remaining blocks
 were then run by their own rule in that order, and ``make synth-time`` timed
-what had finished while the last three were still being synthesized.
-32 of the 35 blocks finished, and the target failed:
-
-- tpz_rmd_pred failed in ABC's area script at the 8 GB cap after 10.4
-  minutes.
-- The inverse column and row passes of the lanes were stopped unfinished at
-  the end of the session.
-- The forward column pass finished (150,172 cells, 6.1 minutes, 2.9 GB)
-  after the timing run had read the netlists, so it is counted below but
-  was a black box in the timing run, as were the three blocks above.
+the result. 34 of the 35 blocks finished. The target failed because
+tpz_rmd_pred failed in ABC's area script at the 8 GB cap after 10.4 minutes,
+and it is a black box in the timing run.
 
 =========  ========  =========  =======  ======  ==========  ======  =================
 Unit       Blocks    Cells      Flops    Macros  Area (um2)  Slack   Longest block run
@@ -408,20 +401,22 @@ tpz_fetch  1 of 1    52,445     5,847    65      28,760      +1,352  1.7 min, 0.
 tpz_pre    1 of 1    84,164     6,717    0       10,040      +1,007  4.3 min, 1.4 GB
 tpz_rmd    4 of 5    286,714    22,611   16      38,464      +528    5.1 min, 2.8 GB
 tpz_tree   4 of 4    383,679    35,371   167     98,277      -149    15.2 min, 2.9 GB
-tpz_rdo    19 of 21  2,779,286  125,601  274     372,800     -163    8.2 min, 1.6 GB
+tpz_rdo    21 of 21  3,313,574  142,741  274     429,884     -163    8.2 min, 1.6 GB
 tpz_out    1 of 1    9,705      1,551    0       1,345       +1,706  0.5 min, 0.2 GB
 tpz_top    1 of 1    0          0        0       0           +972    0.1 min, 0.2 GB
-Total      32 of 35  3,634,197  205,605  522     555,593     -163
+Total      34 of 35  4,168,485  222,745  522     612,677     -163
 =========  ========  =========  =======  ======  ==========  ======  =================
 
 Slack is in ps at 2,600 ps, the worst over the endpoints in the unit, and the
 row of tpz_top covers its outputs. Blocks count the distinct netlists, so the
 RDO blocks that both lanes share count once, while cells count every
 instance. The lane predictor is the largest block of tpz_rdo (200,375 cells,
-7.4 minutes, 4.8 GB), and the forward row pass is 145,192 cells. The two
-transposers are 16,500 cells each with their regfile macros. The stitched
-timing run took 6.5 minutes and 8.9 GB, and with an 8 GB cap it ran out of
-memory, which is why it has a cap of its own (``SYN_TIME_MEMORY_KB``, 12 GB).
+7.4 minutes, 4.8 GB). The forward row and column passes are 145,192 and
+150,172 cells, the inverse column and row passes 130,853 and 136,291 cells,
+and the two transposers 16,500 cells each with their regfile macros.
+The stitched timing run took 7.8 minutes and 10.9 GB. With an 8 GB cap it
+ran out of memory, which is why it has a cap of its own
+(``SYN_TIME_MEMORY_KB``, 12 GB).
 
 Every failing endpoint lies in the predictor of a lane or in the bank
 bypass flops of tpz_tree_edge, and every failing path starts at ``tag_q`` of

@@ -143,7 +143,7 @@ build.
 | RDO lane issue interval, 4x4 / 8x8 / 16x16 / 32x32 | 1 / 4 / 16 / 64 cycles | `make test-rdo` |
 | tpz_rmd cycles per CTU with every list at 10, depths {0,1} / {1,2} / {2,3} / {3,4} / 0 to 4 | 2,628 / 2,618 / 2,623 / 2,890 / 6,763 at most | `make test-rmd` (depth_*) |
 | Fetch period per CTU at 200-cycle latency, P010 / 8-bit planar | 1,286 / 1,603 (budget 1,296 / 1,664) | `make test-fetch` (budget_p010, budget_planar8) |
-| Whole design at 2,600 ps, slow corner, before placement, 32 of 35 blocks synthesized on this build's RTL (cells, flops, macros, area, worst slack) | 3,634,197 cells, 205,605 flops, 522 macros, 555,593 um2, -163 ps over the linked part; tpz_rmd_pred and the inverse passes of the lanes missing and the forward column pass not timed, table per unit in `doc/verification.rst` | `make synth` (steps `synth-elab`, `synth-blocks`, `synth-time`) |
+| Whole design at 2,600 ps, slow corner, before placement, 34 of 35 blocks synthesized on this build's RTL (cells, flops, macros, area, worst slack) | 4,168,485 cells, 222,745 flops, 522 macros, 612,677 um2, -163 ps over the linked part; tpz_rmd_pred missing, table per unit in `doc/verification.rst` | `make synth` (steps `synth-elab`, `synth-blocks`, `synth-time`) |
 | Formal proofs, unbounded | 5 of 5 proved | `make formal` |
 | Line / branch coverage of the RTL over the top-level tests | 97.4% / 97.7% | `make coverage` |
 | Test plan cover points hit | 39 of 39, none excluded | `make coverage` |
@@ -181,12 +181,10 @@ Targets not met:
 - tpz_rmd takes 6,763 cycles per CTU over the whole depth range at the
   largest caps (`make test-rmd`), which the reset settings use until tpz_pre's
   ranges are wired in. Every two-depth range is under 2,900.
-- `make synth` has not finished the whole design. 32 of its 35 blocks were
+- `make synth` has not finished the whole design. 34 of its 35 blocks were
   synthesized on this build's RTL at the 8 GB cap. tpz_rmd_pred fails in
-  ABC's area script at that cap after 10 minutes, and the inverse column and
-  row passes of the lanes were not finished in the session. The forward
-  column pass finished after the timing run had started. Those four are black
-  boxes in the timing run.
+  ABC's area script at that cap after 10 minutes and is a black box in the
+  timing run.
 - The stitched timing run fails by 163 ps (`make synth`). Every failing path
   starts at `tag_q` of the loop's inverse short transform in lane 1 and runs
   through the loop and lane control, either into the projected references
@@ -238,14 +236,15 @@ Known weaknesses:
   predictor takes 114,339 and its SATD 111,019. Mapped flat by ABC's area
   script, as `make synth` maps a block, tpz_rmd_pred fits in 3.2 GB (141,511
   cells, `make synth-unit` with `SYNTH_HIERARCHICAL=0 ABC_AREA=1`, measured
-  before its lane products were shared per group). The eight short 4x4 transforms of the lanes came
-  to 756,360 cells in `make synth`. tpz_tree came to 307,470 cells with its
+  before its lane products were shared per group). The eight short 4x4
+  transforms of the lanes came to 579,184 cells in `make synth` before their
+  rework, after which one forward unit is 33,109 cells (`make synth-unit`).
+  tpz_tree came to 307,470 cells with its
   edge maps stubbed (`make synth-unit`), twice an older figure, for a reason
   not yet looked into.
-- The reworked inverse passes of the lanes have not been synthesized on their
-  own. In `make synth` on the RTL before the short transforms were reworked,
-  the transposers in regfile macros came to 16,500 cells each and the lane
-  predictor to 200,375 cells.
+- The transposers in regfile macros came to 16,500 cells each, the lane
+  predictor to 200,375 cells and the four passes to 130,853 to 150,172 cells
+  each (`make synth`).
 - The whole of `.ci/run` has not been run on 2 cores on this build, nor on 8
   cores with ccache. Its first phase is bound by the top-level list with
   coverage counters, whose tests add up to 4,824 s (`.ci/run` on 8 cores),

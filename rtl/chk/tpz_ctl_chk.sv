@@ -163,7 +163,9 @@ module tpz_ctl_chk
 
   queue_valid_when_filled :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pic_valid == (queue_count != '0 && $countones(in_flight) < RingDepth - QueueDepth));
+      pic_valid == (queue_count != '0 && $countones(
+      in_flight
+  ) < RingDepth - QueueDepth));
 
   queue_matches_entries :
   assert property (@(posedge clk) disable iff (!rst_n) queued_count == queue_count);

@@ -3,48 +3,48 @@ module tpz_rdo_chk
   import tpz_pkg::*;
   import tpz_rdo_pkg::*;
 (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic                     ctu_valid,
-    input logic                     ctu_ready,
-    input ctu_desc_t                ctu_desc,
-    input logic                     src_en,
-    input slot_t                    src_slot,
-    input logic      [SrcAddrW-1:0] src_addr,
-    input logic                     release_valid,
-    input slot_t                    release_slot,
-    input logic      [NumLanes-1:0] job_valid,
-    input logic      [NumLanes-1:0] job_ready,
-    input job_t      [NumLanes-1:0] job,
-    input logic      [NumLanes-1:0] result_valid,
-    input logic      [NumLanes-1:0] result_ready,
-    input result_t   [NumLanes-1:0] result,
-    input logic      [NumLanes-1:0] commit_valid,
-    input logic      [NumLanes-1:0] commit_ready,
-    input commit_t   [NumLanes-1:0] commit,
-    input logic      [NumLanes-1:0] commit_done,
-    input logic      [NumLanes-1:0] fs_en,
-    input logic      [NumLanes-1:0] fs_half,
-    input logic      [NumLanes-1:0] block_take,
-    input ctx_t      [NumLanes-1:0] block_ctx,
-    input logic      [NumLanes-1:0] first_beat,
-    input ctx_t      [NumLanes-1:0] first_ctx,
-    input logic      [NumLanes-1:0] block_done,
-    input ctx_t      [NumLanes-1:0] done_ctx,
-    input logic      [NumLanes-1:0] turn_chain,
-    input logic      [NumLanes-1:0] turn_bg,
-    input logic      [NumLanes-1:0] turn_mark,
-    input logic      [NumLanes-1:0] unturn_chain,
-    input logic      [NumLanes-1:0] unturn_bg,
-    input logic      [NumLanes-1:0] unturn_mark,
-    input logic      [NumLanes-1:0] loop_first_beat,
-    input logic      [NumLanes-1:0] loop_done,
-    input logic      [NumLanes-1:0] loop_take,
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input logic                                   ctu_valid,
+    input logic                                   ctu_ready,
+    input ctu_desc_t                              ctu_desc,
+    input logic                                   src_en,
+    input slot_t                                  src_slot,
+    input logic      [SrcAddrW-1:0]               src_addr,
+    input logic                                   release_valid,
+    input slot_t                                  release_slot,
+    input logic      [NumLanes-1:0]               job_valid,
+    input logic      [NumLanes-1:0]               job_ready,
+    input job_t      [NumLanes-1:0]               job,
+    input logic      [NumLanes-1:0]               result_valid,
+    input logic      [NumLanes-1:0]               result_ready,
+    input result_t   [NumLanes-1:0]               result,
+    input logic      [NumLanes-1:0]               commit_valid,
+    input logic      [NumLanes-1:0]               commit_ready,
+    input commit_t   [NumLanes-1:0]               commit,
+    input logic      [NumLanes-1:0]               commit_done,
+    input logic      [NumLanes-1:0]               fs_en,
+    input logic      [NumLanes-1:0]               fs_half,
+    input logic      [NumLanes-1:0]               block_take,
+    input ctx_t      [NumLanes-1:0]               block_ctx,
+    input logic      [NumLanes-1:0]               first_beat,
+    input ctx_t      [NumLanes-1:0]               first_ctx,
+    input logic      [NumLanes-1:0]               block_done,
+    input ctx_t      [NumLanes-1:0]               done_ctx,
+    input logic      [NumLanes-1:0]               turn_chain,
+    input logic      [NumLanes-1:0]               turn_bg,
+    input logic      [NumLanes-1:0]               turn_mark,
+    input logic      [NumLanes-1:0]               unturn_chain,
+    input logic      [NumLanes-1:0]               unturn_bg,
+    input logic      [NumLanes-1:0]               unturn_mark,
+    input logic      [NumLanes-1:0]               loop_first_beat,
+    input logic      [NumLanes-1:0]               loop_done,
+    input logic      [NumLanes-1:0]               loop_take,
     input logic      [NumLanes-1:0][LoopCtxW-1:0] loop_take_ctx,
-    input logic      [NumLanes-1:0] loop_held,
-    input logic      [NumLanes-1:0] loop_start,
+    input logic      [NumLanes-1:0]               loop_held,
+    input logic      [NumLanes-1:0]               loop_start,
     input logic      [NumLanes-1:0][LoopCtxW-1:0] loop_start_ctx,
-    input logic      [NumLanes-1:0] read_clash
+    input logic      [NumLanes-1:0]               read_clash
 );
 
   localparam int unsigned CountW = $clog2(CtxDepth + 1);
@@ -160,7 +160,8 @@ module tpz_rdo_chk
       logic [LoopCtxW-1:0] ctx;
       ctx = loop_start_ctx[lane];
       turn_bound[lane] = loop_take_at[lane][ctx] + 32'd2;
-      if (last_start_at[lane] + 32'd1 > turn_bound[lane]) turn_bound[lane] = last_start_at[lane] + 32'd1;
+      if (last_start_at[lane] + 32'd1 > turn_bound[lane])
+        turn_bound[lane] = last_start_at[lane] + 32'd1;
       for (int u = 0; u < LoopUnits; u++) begin
         logic [31:0] due;
         due = loop_start_at[loop_splice_lane[lane][ctx][u]][loop_source[lane][ctx][u]]
@@ -230,17 +231,23 @@ module tpz_rdo_chk
             - CountW'(result_take[lane] && chain_id[result[lane].id]);
         chain_beats <= chain_beats + (block_take[lane] && job[lane].chain
                                       && job[lane].log2_size != 3'd2
-                                      ? beats_of(job[lane].log2_size) : 32'd0)
-            - (block_done[lane] && ctx_chain[done_ctx[lane]] && ctx_size[done_ctx[lane]] != 3'd2
-               ? beats_of(ctx_size[done_ctx[lane]]) : 32'd0);
+                                      ? beats_of(
+            job[lane].log2_size
+        ) : 32'd0) - (block_done[lane] && ctx_chain[done_ctx[lane]] &&
+                      ctx_size[done_ctx[lane]] != 3'd2 ? beats_of(
+            ctx_size[done_ctx[lane]]
+        ) : 32'd0);
         if (block_done[lane]) ctx_open[done_ctx[lane]] <= 1'b0;
         if (block_take[lane]) ctx_open[block_ctx[lane]] <= 1'b1;
         if (block_take[lane] && job[lane].chain) begin
           if (now + turn_read(job[lane].log2_size) + beats_of(job[lane].log2_size) > turn_end) begin
             turn_end <= now + turn_read(job[lane].log2_size) + beats_of(job[lane].log2_size);
           end
-          if (now + unturn_read(job[lane].log2_size) + beats_of(job[lane].log2_size) > unturn_end)
-          begin
+          if (now + unturn_read(
+                  job[lane].log2_size
+              ) + beats_of(
+                  job[lane].log2_size
+              ) > unturn_end) begin
             unturn_end <= now + unturn_read(job[lane].log2_size) + beats_of(job[lane].log2_size);
           end
           spacing_end <= now + beats_of(job[lane].log2_size) + 32'd1;
@@ -263,10 +270,9 @@ module tpz_rdo_chk
       chain_waits = !filled[job[lane].ctu] || chains_open >= CountW'(ClassCtx)
           || (size == 3'd2 && job[lane].comp == CompY && job[lane].splice != '0)
           || now < spacing_end
-          || turn_end + 32'd2 > now + turn_read(size)
-          || unturn_end + 32'd1 > now + unturn_read(size)
-          || (size != 3'd2 && (turn_end > now + 32'd4 || unturn_end > now + turn_read(size) + 32'd8
-                               || chain_beats + beats_of(size) > 32'(KeepChainBeats)));
+          || turn_end + 32'd2 > now + turn_read(size) || unturn_end + 32'd1 > now + unturn_read(
+          size) || (size != 3'd2 && (turn_end > now + 32'd4 || unturn_end > now + turn_read(size) +
+                                     32'd8 || chain_beats + beats_of(size) > 32'(KeepChainBeats)));
       for (int k = 0; k < CtxDepth; k++) begin
         if (ctx_open[k] && ctx_buf[k] == job[lane].scratch && ctx_comp[k] == job[lane].comp
             && (!ctx_chain[k] || (size == 3'd2 && ctx_size[k] != 3'd2))) begin

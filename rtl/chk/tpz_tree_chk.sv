@@ -479,9 +479,10 @@ module tpz_tree_chk
         free_jobs, free_fast);
     $display("tpz_tree_chk: %0d jobs waited for a result, issue delay at most %0d cycles",
              dependent_jobs, delay_max);
-    $display("tpz_tree_chk: %0d CTUs, real cycles mean %0d max %0d, %0d CTUs above the count by at most %0d",
-             ctus_seen, ctus_seen > 0 ? int'(real_sum / longint'(ctus_seen)) : 0, real_max,
-             ctus_over, excess_max);
+    $display(
+        "tpz_tree_chk: %0d CTUs, real cycles mean %0d max %0d, %0d CTUs above the count by at most %0d",
+        ctus_seen, ctus_seen > 0 ? int'(real_sum / longint'(ctus_seen)) : 0, real_max, ctus_over,
+        excess_max);
   end
 
   // Gap between CUs: from the last result taken before a CU starts in the
@@ -501,7 +502,7 @@ module tpz_tree_chk
   logic [31:0] cu_gap;
 
   assign offered = job_valid & ~held_q;
-  assign cu_gap = now - gap_from;
+  assign cu_gap  = now - gap_from;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -570,11 +571,13 @@ module tpz_tree_chk
   end
 
   final begin
-    $display("tpz_tree_chk: %0d CUs, gap from the last result to the next CU's first job mean %0d max %0d cycles",
-             cu_count, cu_count > 0 ? int'(cu_gap_sum / longint'(cu_count)) : 0, cu_gap_max);
-    $display("tpz_tree_chk: %0d CUs after a fallback CU, gap mean %0d max %0d cycles, %0d cycles per CU start mean",
-             fallback_count, fallback_count > 0 ? int'(fallback_gap_sum / longint'(fallback_count)) : 0,
-             fallback_gap_max, cu_cycle_count > 0 ? int'(cu_cycle_sum / longint'(cu_cycle_count)) : 0);
+    $display(
+        "tpz_tree_chk: %0d CUs, gap from the last result to the next CU's first job mean %0d max %0d cycles",
+        cu_count, cu_count > 0 ? int'(cu_gap_sum / longint'(cu_count)) : 0, cu_gap_max);
+    $display(
+        "tpz_tree_chk: %0d CUs after a fallback CU, gap mean %0d max %0d cycles, %0d cycles per CU start mean",
+        fallback_count, fallback_count > 0 ? int'(fallback_gap_sum / longint'(fallback_count)) : 0,
+        fallback_gap_max, cu_cycle_count > 0 ? int'(cu_cycle_sum / longint'(cu_cycle_count)) : 0);
   end
 
   // Cover points

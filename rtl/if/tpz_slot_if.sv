@@ -2,7 +2,7 @@
 interface tpz_slot_if;
   import tpz_pkg::*;
 
-  logic release_valid;
+  logic  release_valid;
   slot_t release_slot;
 
   modport source(output release_valid, output release_slot);

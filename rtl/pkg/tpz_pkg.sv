@@ -137,7 +137,7 @@ package tpz_pkg;
   } src_format_e;
 
   typedef enum logic [1:0] {
-    CompY = 2'd0,
+    CompY  = 2'd0,
     CompCb = 2'd1,
     CompCr = 2'd2
   } comp_e;
@@ -316,7 +316,8 @@ package tpz_pkg;
   localparam int unsigned TuserW = 2;
 
   // Clip an integer to the sample range of the bit depth
-  function automatic sample_t clip_sample(input logic signed [19:0] value, input logic bit_depth_10);
+  function automatic sample_t clip_sample(input logic signed [19:0] value,
+                                          input logic bit_depth_10);
     logic signed [19:0] max_value;
     max_value = bit_depth_10 ? 20'sd1023 : 20'sd255;
     if (value < 0) return '0;

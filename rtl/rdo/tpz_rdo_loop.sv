@@ -505,8 +505,8 @@ module tpz_rdo_loop
   // ID, rate and flag stay in their context arrays until the result is taken.
   typedef struct packed {
     logic [SseW-1:0] sse;
-    sample_t [3:0] bottom;
-    sample_t [3:0] right;
+    sample_t [3:0]   bottom;
+    sample_t [3:0]   right;
   } short_result_t;
 
   short_result_t finished;

@@ -8,26 +8,26 @@ module tpz_rdo_loop_orig
   import tpz_pkg::*;
   import tpz_rdo_pkg::*;
 (
-    input  logic                                  clk,
-    input  logic                                  rst_n,
-    input  logic           [                 1:0] half_ready,
-    input  logic                                  take,
-    input  logic                                  take_region,
-    input  comp_e                                 take_comp,
-    input  logic           [                 3:0] take_x4,
-    input  logic           [                 3:0] take_y4,
-    output logic                                  take_entry,
-    output logic           [LoopOrigWordW-1:0]    take_word,
-    input  logic           [                 1:0] need_valid,
-    input  logic           [                 1:0] need_entry,
-    input  logic           [ 1:0][LoopOrigWordW-1:0] need_word,
-    output logic                                  hold,
-    input  logic                                  block_reading,
-    output cache_req_t                            cache_req,
-    input  sample_t        [     BeatElems-1:0]   cache_data,
-    output logic           [                 1:0] region_busy,
-    output logic                                  head_ready,
-    output sample_t        [     BeatElems-1:0]   head_orig
+    input  logic                                              clk,
+    input  logic                                              rst_n,
+    input  logic       [              1:0]                    half_ready,
+    input  logic                                              take,
+    input  logic                                              take_region,
+    input  comp_e                                             take_comp,
+    input  logic       [              3:0]                    take_x4,
+    input  logic       [              3:0]                    take_y4,
+    output logic                                              take_entry,
+    output logic       [LoopOrigWordW-1:0]                    take_word,
+    input  logic       [              1:0]                    need_valid,
+    input  logic       [              1:0]                    need_entry,
+    input  logic       [              1:0][LoopOrigWordW-1:0] need_word,
+    output logic                                              hold,
+    input  logic                                              block_reading,
+    output cache_req_t                                        cache_req,
+    input  sample_t    [    BeatElems-1:0]                    cache_data,
+    output logic       [              1:0]                    region_busy,
+    output logic                                              head_ready,
+    output sample_t    [    BeatElems-1:0]                    head_orig
 );
 
   localparam int unsigned Entries = 2;
@@ -88,11 +88,11 @@ module tpz_rdo_loop_orig
     if (take_comp == CompY) begin
       take_key.x8 = take_x4[3:1];
       take_key.y8 = take_y4[3:1];
-      take_word = {1'b0, take_y4[0], take_x4[0]};
+      take_word   = {1'b0, take_y4[0], take_x4[0]};
     end else begin
       take_key.x8 = take_x4[2:0];
       take_key.y8 = take_y4[2:0];
-      take_word = take_comp == CompCb ? LoopOrigWordW'(4) : LoopOrigWordW'(5);
+      take_word   = take_comp == CompCb ? LoopOrigWordW'(4) : LoopOrigWordW'(5);
     end
     for (int e = 0; e < Entries; e++) hit[e] = held[e] && key[e] == take_key;
     victim = in_use[0] || (!in_use[1] && held[0] && key[0] == last_key && last_valid);

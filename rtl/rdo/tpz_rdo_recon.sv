@@ -55,10 +55,9 @@ module tpz_rdo_recon
   always_ff @(posedge clk) begin
     for (int e = 0; e < BeatElems; e++) begin
       sample_t sample;
-      sample = clip_sample(20'(signed'({1'b0, pred_in[e]})) + 20'(res_in[e]),
-                           beat_in.bit_depth_10);
+      sample = clip_sample(20'(signed'({1'b0, pred_in[e]})) + 20'(res_in[e]), beat_in.bit_depth_10);
       recon_q[e] <= sample;
-      diff_q[e] <= diff_t'({1'b0, orig_in[e]}) - diff_t'({1'b0, sample});
+      diff_q[e]  <= diff_t'({1'b0, orig_in[e]}) - diff_t'({1'b0, sample});
     end
   end
 
@@ -115,10 +114,10 @@ module tpz_rdo_recon
   // sum are one carry-save tree with a single carry-propagate add.
   always_ff @(posedge clk) begin
     logic [BeatSseW-1:0] beat_sum;
-    logic [SquareW-1:0] square;
+    logic [ SquareW-1:0] square;
     beat_sum = '0;
     for (int e = 0; e < BeatElems; e++) begin
-      square = SquareW'(diff_q[e] * diff_q[e]);
+      square   = SquareW'(diff_q[e] * diff_q[e]);
       beat_sum = beat_sum + BeatSseW'(square);
     end
     block_sse_q <= (beat_q[0].first ? '0 : sse_acc[class_sel]) + SseW'(beat_sum);

@@ -274,10 +274,10 @@ module tpz_rdo_scratch
       active_half <= commit.commit.fs_half;
       if (commit.commit.from_loop) begin
         last_column <= '0;
-        last_word <= '0;
+        last_word   <= '0;
       end else begin
         last_column <= 4'((1 << (commit.commit.log2_size - 3'd2)) - 1);
-        last_word <= 8'((1 << (2 * (commit.commit.log2_size - 3'd2))) - 1);
+        last_word   <= 8'((1 << (2 * (commit.commit.log2_size - 3'd2))) - 1);
       end
     end
   end
@@ -305,8 +305,8 @@ module tpz_rdo_scratch
       next_by = read_by;
     end
     next_bank = 3'(next_bx + next_by);
-    next_addr = accept ? word_addr(commit.commit.scratch, commit.commit.comp, next_bx[3], next_by)
-                       : word_addr(active_scratch, active_comp, next_bx[3], next_by);
+    next_addr = accept ? word_addr(commit.commit.scratch, commit.commit.comp, next_bx[3], next_by) :
+        word_addr(active_scratch, active_comp, next_bx[3], next_by);
     next_select = (accept || advance) ? ScratchBanks'(1) << next_bank : '0;
   end
 

@@ -593,10 +593,10 @@ module tpz_tree_edge
   // of the result is the unit at start + j and the last one is the corner's
   // unit. Chroma lines and banks are repeated to the luma widths, which gives
   // the same wrap as the chroma plane.
-  function automatic field_t [LumaBanks-1:0] rotate_side(input field_t [LumaBanks-1:0] units,
-                                                        input logic [3:0] start);
+  function automatic field_t [LumaBanks-1:0] rotate_side(input field_t [LumaBanks-1:0] side,
+                                                         input logic [3:0] start);
     field_t [LumaBanks-1:0] rotated;
-    rotated = units;
+    rotated = side;
     if (start[0]) rotated = {rotated[0], rotated[15:1]};
     if (start[1]) rotated = {rotated[1:0], rotated[15:2]};
     if (start[2]) rotated = {rotated[3:0], rotated[15:4]};
@@ -604,10 +604,10 @@ module tpz_tree_edge
     return rotated;
   endfunction
 
-  function automatic field_t [2*LumaBanks-1:0] rotate_line(
-      input field_t [2*LumaBanks-1:0] units, input logic [3:0] start);
+  function automatic field_t [2*LumaBanks-1:0] rotate_line(input field_t [2*LumaBanks-1:0] line,
+                                                           input logic [3:0] start);
     field_t [2*LumaBanks-1:0] rotated;
-    rotated = units;
+    rotated = line;
     if (start[0]) rotated = {rotated[0], rotated[31:1]};
     if (start[1]) rotated = {rotated[1:0], rotated[31:2]};
     if (start[2]) rotated = {rotated[3:0], rotated[31:4]};
@@ -620,9 +620,9 @@ module tpz_tree_edge
   logic corner_fresh;
 
   always_comb begin
-    field_t [LumaBanks-1:0] left_source;
+    field_t [  LumaBanks-1:0] left_source;
     field_t [2*LumaBanks-1:0] above_source;
-    left_source = gather_chroma ? {2{left_c[gather_cr]}} : left_y;
+    left_source  = gather_chroma ? {2{left_c[gather_cr]}} : left_y;
     above_source = gather_chroma ? {2{above_c[gather_cr]}} : above_y;
     if (gather_x4 != 4'd0) left_source = bank_rd_data[gather_comp][FieldRight];
     if (gather_y4 != 4'd0) above_source = {2{bank_rd_data[gather_comp][FieldBottom]}};

@@ -347,6 +347,7 @@ module tpz_tree_eval
   logic [1:0][15:0] chroma_best_cbf;
   logic chroma_best_loop;
   logic [LoopSlotW-1:0] chroma_best_loop_slot;
+  chroma_pick_t chroma_best;
 
   assign cu_8x8 = clog2 == 3'd3;
 
@@ -398,6 +399,14 @@ module tpz_tree_eval
       .acc_cbf       (chroma_cbf),
       .clear         (chroma_clear)
   );
+
+  assign chroma_best = '{
+          slot: chroma_best_slot,
+          loop: chroma_best_loop,
+          loop_slot: chroma_best_loop_slot,
+          cbf: chroma_best_cbf,
+          idx: chroma_best_cand
+      };
 
   // Request order: luma chain jobs, NxN PUs, the chroma groups of a larger CU,
   // the other luma candidates, and last the up-front chroma runs of an 8x8 CU,
@@ -600,11 +609,7 @@ module tpz_tree_eval
       if (nxn_chroma_go) begin
         nxn_chroma_started <= 1'b1;
         if (do_2n && chroma_2n_done && pu0_mode == hyp_2n.mode[0]) begin
-          hyp_nxn.chroma_slot <= hyp_2n.chroma_slot;
-          hyp_nxn.chroma_cbf <= hyp_2n.chroma_cbf;
-          hyp_nxn.chroma_idx <= hyp_2n.chroma_idx;
-          hyp_nxn.chroma_loop <= hyp_2n.chroma_loop;
-          hyp_nxn.chroma_loop_slot <= hyp_2n.chroma_loop_slot;
+          hyp_nxn.chroma  <= hyp_2n.chroma;
           nxn_chroma_dist <= chroma_2n_dist;
           nxn_chroma_rate <= chroma_2n_rate;
           nxn_chroma_done <= 1'b1;
@@ -618,11 +623,7 @@ module tpz_tree_eval
       if (chroma_2n_go) begin
         chroma_2n_started <= 1'b1;
         if (do_nxn && nxn_chroma_done && pu0_mode == hyp_2n.mode[0]) begin
-          hyp_2n.chroma_slot <= hyp_nxn.chroma_slot;
-          hyp_2n.chroma_cbf <= hyp_nxn.chroma_cbf;
-          hyp_2n.chroma_idx <= hyp_nxn.chroma_idx;
-          hyp_2n.chroma_loop <= hyp_nxn.chroma_loop;
-          hyp_2n.chroma_loop_slot <= hyp_nxn.chroma_loop_slot;
+          hyp_2n.chroma  <= hyp_nxn.chroma;
           chroma_2n_dist <= nxn_chroma_dist;
           chroma_2n_rate <= nxn_chroma_rate;
           chroma_2n_done <= 1'b1;
@@ -645,20 +646,12 @@ module tpz_tree_eval
       // Chroma winner into its hypothesis
       if (chroma_done) begin
         if (!chroma_nxn && !chroma_2n_redo && !chroma_2n_redo_now) begin
-          hyp_2n.chroma_slot <= chroma_best_slot;
-          hyp_2n.chroma_cbf <= chroma_best_cbf;
-          hyp_2n.chroma_idx <= chroma_best_cand;
-          hyp_2n.chroma_loop <= chroma_best_loop;
-          hyp_2n.chroma_loop_slot <= chroma_best_loop_slot;
+          hyp_2n.chroma  <= chroma_best;
           chroma_2n_dist <= chroma_best_dist;
           chroma_2n_rate <= chroma_best_rate;
           chroma_2n_done <= 1'b1;
         end else if (chroma_nxn) begin
-          hyp_nxn.chroma_slot <= chroma_best_slot;
-          hyp_nxn.chroma_cbf <= chroma_best_cbf;
-          hyp_nxn.chroma_idx <= chroma_best_cand;
-          hyp_nxn.chroma_loop <= chroma_best_loop;
-          hyp_nxn.chroma_loop_slot <= chroma_best_loop_slot;
+          hyp_nxn.chroma  <= chroma_best;
           nxn_chroma_dist <= chroma_best_dist;
           nxn_chroma_rate <= chroma_best_rate;
           nxn_chroma_done <= 1'b1;
@@ -682,9 +675,10 @@ module tpz_tree_eval
   // queued, because the commit check of the lanes compares scratch words by
   // position. Loop slots are not positional, so a winner committed from the
   // loop stores holds the next CU until its commits are queued.
-  assign fin_overlap = overlap('{comp: CompY, x4: cu_x4, y4: cu_y4, log2: cu_log2},
-                               '{comp: CompY, x4: cx4, y4: cy4, log2: clog2})
-      || final_hyp.blk_loop != '0;
+  assign fin_overlap = overlap(
+      '{comp: CompY, x4: cu_x4, y4: cu_y4, log2: cu_log2},
+      '{comp: CompY, x4: cx4, y4: cy4, log2: clog2}
+  ) || final_hyp.blk_loop != '0;
   assign ready = state == StIdle || state == StHold || state == StFin && !fin_overlap;
 
   // Finalize of the kept CU, which also carries the split copy of the luma

@@ -184,7 +184,7 @@ module tpz_tree_fin
     end else begin
       copy_valid = state == StWork && copies_left;
       copy_comp = comp_e'(copy_step);
-      copy_from = MapW'(copy_step == 2'd0 ? hyp.luma_slot : hyp.chroma_slot);
+      copy_from = MapW'(copy_step == 2'd0 ? hyp.luma_slot : hyp.chroma.slot);
       copy_x4 = copy_step == 2'd0 ? cu_x4 : {1'b0, cu_x4[3:1]};
       copy_y4 = copy_step == 2'd0 ? cu_y4 : {1'b0, cu_y4[3:1]};
       copy_log2 = copy_step == 2'd0 ? cu_log2 : cu_log2 - 3'd1;
@@ -200,7 +200,7 @@ module tpz_tree_fin
   always_comb begin
     for (int c = 0; c < 3; c++) copy_pending[c] = state == StWork && copy_step <= 2'(c);
   end
-  assign fill_mode  = hyp.mode;
+  assign fill_mode = hyp.mode;
 
   // Commits: luma blocks or PUs from their slots, then Cb and Cr
   always_comb begin
@@ -222,12 +222,12 @@ module tpz_tree_fin
         commit_req.log2_size = block_log2;
       end
     end else begin
-      slot = hyp.chroma_slot;
+      slot = hyp.chroma.slot;
       commit_req.comp = commit_step == luma_commits ? CompCb : CompCr;
       // A loop winner keeps Cb on lane 0 and Cr on lane 1
-      if (hyp.chroma_loop) slot[0] = commit_req.comp == CompCr;
-      commit_req.from_loop = hyp.chroma_loop;
-      commit_req.loop_slot = hyp.chroma_loop_slot;
+      if (hyp.chroma.loop) slot[0] = commit_req.comp == CompCr;
+      commit_req.from_loop = hyp.chroma.loop;
+      commit_req.loop_slot = hyp.chroma.loop_slot;
       commit_req.x4 = {1'b0, cu_x4[3:1]};
       commit_req.y4 = {1'b0, cu_y4[3:1]};
       commit_req.log2_size = cu_log2 - 3'd1;
@@ -251,11 +251,11 @@ module tpz_tree_fin
       .part_nxn   (hyp.part_nxn),
       .split      (hyp.split),
       .luma_cbf   (hyp.luma_cbf),
-      .chroma_cbf (hyp.chroma_cbf),
+      .chroma_cbf (hyp.chroma.cbf),
       .split_count(split_count),
       .split_bits (split_bits),
       .mode       (hyp.mode),
-      .chroma_idx (hyp.chroma_idx),
+      .chroma_idx (hyp.chroma.idx),
       .entry      (dl_wr_data),
       .last       (list_last)
   );

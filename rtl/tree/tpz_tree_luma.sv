@@ -130,11 +130,11 @@ module tpz_tree_luma
   logic trial_ready;
   logic pick_trial;
 
-  assign trial_loop = cu_log2 == 3'd3;
-  assign cands_left = cand_next != count;
-  assign trial_left = split_on && !trial_next[2];
+  assign trial_loop  = cu_log2 == 3'd3;
+  assign cands_left  = cand_next != count;
+  assign trial_left  = split_on && !trial_next[2];
   assign trial_ready = trial_loop || trial_flight <= 3'd1;
-  assign pick_trial = trial_left && trial_ready && (trial_next == '0 || !cands_left);
+  assign pick_trial  = trial_left && trial_ready && (trial_next == '0 || !cands_left);
 
   always_ff @(posedge clk) begin
     if (!rst_n || state == StBlockStart || state == StIdle) begin
@@ -176,9 +176,9 @@ module tpz_tree_luma
     req.cbf_idx = {block, 2'b00};
     if (!pick_trial) begin
       req.chain = cand_next == '0;
-      req.mode = cand[cand_next];
-      req.slot = cand_next;
-      req.src = MapW'(cand_next);
+      req.mode  = cand[cand_next];
+      req.slot  = cand_next;
+      req.src   = MapW'(cand_next);
     end else begin
       req.chain = 1'b1;
       req.mode = cand[0];
@@ -199,9 +199,9 @@ module tpz_tree_luma
             req.splice[UnitAboveRight] = trial_splice(2'd1);
           end
           2'd3: begin
-            req.splice[UnitLeft] = trial_splice(2'd2);
+            req.splice[UnitLeft]   = trial_splice(2'd2);
             req.splice[UnitCorner] = trial_splice(2'd0);
-            req.splice[UnitAbove] = trial_splice(2'd1);
+            req.splice[UnitAbove]  = trial_splice(2'd1);
           end
           default: ;
         endcase

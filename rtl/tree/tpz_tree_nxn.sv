@@ -139,7 +139,7 @@ module tpz_tree_nxn
         for (int s = 0; s < NxnSlots; s++) begin
           logic issued;
           logic returned;
-          issued = take && job_cand == 1'(l) && job_slot == 3'(s);
+          issued   = take && job_cand == 1'(l) && job_slot == 3'(s);
           returned = ours && done.slot[0] == 1'(l) && done.loop_slot[2:0] == 3'(s);
           outstanding[l][s] <= outstanding[l][s] + 2'(issued) - 2'(returned);
         end
@@ -151,9 +151,9 @@ module tpz_tree_nxn
   // because loop results of a lane return in issue order
   always_ff @(posedge clk) begin
     if (ours) begin
-      result_sse[done.slot[0]][done.loop_slot[2:0]] <= done.sse;
+      result_sse[done.slot[0]][done.loop_slot[2:0]]  <= done.sse;
       result_rate[done.slot[0]][done.loop_slot[2:0]] <= done.rate;
-      result_cbf[done.slot[0]][done.loop_slot[2:0]] <= done.cbf;
+      result_cbf[done.slot[0]][done.loop_slot[2:0]]  <= done.cbf;
     end
   end
 
@@ -184,7 +184,7 @@ module tpz_tree_nxn
   assign req_valid = state == StRun && offer_left != '0 && offer_allowed;
 
   function automatic splice_t source_of(input logic [1:0] pu, input logic lane,
-                                          input logic [3:0] branches);
+                                        input logic [3:0] branches);
     splice_t source;
     source.take = 1'b1;
     source.lane = lane;
@@ -216,9 +216,9 @@ module tpz_tree_nxn
         req.splice[UnitAboveRight] = source_of(2'd1, job_branch, branch);
       end
       2'd3: begin
-        req.splice[UnitLeft] = source_of(2'd2, job_branch, branch);
+        req.splice[UnitLeft]   = source_of(2'd2, job_branch, branch);
         req.splice[UnitCorner] = source_of(2'd0, win[0], branch);
-        req.splice[UnitAbove] = source_of(2'd1, win[1], branch);
+        req.splice[UnitAbove]  = source_of(2'd1, win[1], branch);
       end
       default: ;
     endcase
@@ -269,19 +269,19 @@ module tpz_tree_nxn
   end
 
   assign feed_valid = want != '0;
-  assign feed_cand = !want[0];
-  assign feed_now = entry_now[feed_cand];
+  assign feed_cand  = !want[0];
+  assign feed_now   = entry_now[feed_cand];
 
   tpz_tree_rdcost u_cost (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .lambda   (lambda),
-      .in_valid (feed_valid),
-      .in_dist  (DistW'(feed_now ? done.sse : result_sse[feed_cand][head_slot])),
+      .clk(clk),
+      .rst_n(rst_n),
+      .lambda(lambda),
+      .in_valid(feed_valid),
+      .in_dist(DistW'(feed_now ? done.sse : result_sse[feed_cand][head_slot])),
       .in_rate  (CostSumW'(feed_now ? done.rate : result_rate[feed_cand][head_slot])
           + cand_cost[feed_cand]),
       .out_valid(j_valid),
-      .out_j    (j)
+      .out_j(j)
   );
 
   always_ff @(posedge clk) begin
@@ -290,7 +290,7 @@ module tpz_tree_nxn
   end
 
   // Candidate b wins only with a strictly lower J
-  assign decide = j_valid && (feed_tags[2] ? have[0] : !need_b || have[1]);
+  assign decide  = j_valid && (feed_tags[2] ? have[0] : !need_b || have[1]);
   assign win_now = feed_tags[2] ? j < held_j[0] : need_b && held_j[1] < j;
 
   // Held edges of the winners, lowest PU first
@@ -355,7 +355,7 @@ module tpz_tree_nxn
           if (req_valid && take) begin
             offer_left[job_index] <= 1'b0;
             if (offer_left == 4'b0001 << job_index && offer_pu != 2'd3) begin
-              offer_pu <= offer_pu + 2'd1;
+              offer_pu   <= offer_pu + 2'd1;
               offer_left <= pu_jobs(offer_pu + 2'd1, count);
             end
           end
@@ -368,7 +368,7 @@ module tpz_tree_nxn
 
           if (j_valid) begin
             held_j[feed_tags[2]] <= j;
-            have[feed_tags[2]] <= 1'b1;
+            have[feed_tags[2]]   <= 1'b1;
           end
           if (decide) begin
             mode[head] <= cand[head][{1'b0, win_now}];

@@ -77,6 +77,15 @@ package tpz_tree_pkg;
     logic cbf;
   } done_t;
 
+  // Chosen chroma of a hypothesis
+  typedef struct packed {
+    logic [1:0] slot;
+    logic loop;
+    logic [LoopSlotW-1:0] loop_slot;
+    logic [1:0][15:0] cbf;
+    logic [2:0] idx;
+  } chroma_pick_t;
+
   // One hypothesis as finalize needs it
   typedef struct packed {
     logic part_nxn;
@@ -86,12 +95,8 @@ package tpz_tree_pkg;
     logic [3:0][LoopSlotW-1:0] blk_loop_slot;
     logic [3:0] split;
     logic [15:0] luma_cbf;
-    logic [1:0] chroma_slot;
-    logic chroma_loop;
-    logic [LoopSlotW-1:0] chroma_loop_slot;
-    logic [1:0][15:0] chroma_cbf;
+    chroma_pick_t chroma;
     logic [3:0][ModeW-1:0] mode;
-    logic [2:0] chroma_idx;
     logic [DistW-1:0] distortion;
     logic [CostSumW-1:0] rate;
   } hyp_t;

@@ -200,26 +200,24 @@ module tpz_tree_walk
   logic nxn_leaf;
 
   assign leaf_depth = depth_min >= 3'd3 ? 2'd3 : depth_min[1:0];
-  assign nxn_leaf = depth_min == 3'd4;
+  assign nxn_leaf   = depth_min == 3'd4;
 
-  function automatic logic [1:0][NomW-1:0] reserve(input logic [3:0] x4, input logic [3:0] y4,
-                                                   input logic [1:0] cu_depth,
-                                                   input logic [5:0] cols4,
-                                                   input logic [5:0] rows4,
-                                                   input logic [1:0] min_depth,
-                                                   input logic nxn_only);
-    logic [5:0] units;
+  function automatic logic [1:0][NomW-1:0] reserve(
+      input logic [3:0] x4, input logic [3:0] y4, input logic [1:0] cu_depth,
+      input logic [5:0] cols4, input logic [5:0] rows4, input logic [1:0] min_depth,
+      input logic nxn_only);
+    logic [5:0] span;
     logic [5:0] width;
     logic [5:0] height;
     logic [3:0][6:0] fits;
     logic [3:0][6:0] leaves;
     nom_t sum_chain;
     nom_t sum_beats;
-    units  = 6'd16 >> cu_depth;
+    span   = 6'd16 >> cu_depth;
     width  = cols4 <= {2'b00, x4} ? '0 : cols4 - {2'b00, x4};
     height = rows4 <= {2'b00, y4} ? '0 : rows4 - {2'b00, y4};
-    if (width > units) width = units;
-    if (height > units) height = units;
+    if (width > span) width = span;
+    if (height > span) height = span;
     for (int e = 0; e < 4; e++) begin
       fits[e] = 7'(4'(width >> (4 - e))) * 7'(4'(height >> (4 - e)));
     end
@@ -246,8 +244,9 @@ module tpz_tree_walk
   nom_t enter_res_chain;
   nom_t enter_res_beats;
 
-  assign next_reserve = reserve(next_x4, next_y4, next_depth, luma_cols4, luma_rows4, leaf_depth,
-                                nxn_leaf);
+  assign next_reserve = reserve(
+      next_x4, next_y4, next_depth, luma_cols4, luma_rows4, leaf_depth, nxn_leaf
+  );
 
   always_ff @(posedge clk) begin
     enter_res_chain <= next_reserve[0];
@@ -307,11 +306,32 @@ module tpz_tree_walk
         && now_beats + total_beats + left_beats <= NomW'({limit, 1'b0});
   endfunction
 
-  assign fallback_now = enter_hyp && !admit(nom, beats, full_chain, full_beats, kids_chain,
-                                            kids_beats, enter_explore, enter_side, rest_chain,
-                                            rest_beats, guard_fallback);
-  assign split_now = admit(nom, beats, split_chain, split_beats, kids_chain, kids_beats,
-                           enter_explore, enter_side, rest_chain, rest_beats, guard_split);
+  assign fallback_now = enter_hyp && !admit(
+      nom,
+      beats,
+      full_chain,
+      full_beats,
+      kids_chain,
+      kids_beats,
+      enter_explore,
+      enter_side,
+      rest_chain,
+      rest_beats,
+      guard_fallback
+  );
+  assign split_now = admit(
+      nom,
+      beats,
+      split_chain,
+      split_beats,
+      kids_chain,
+      kids_beats,
+      enter_explore,
+      enter_side,
+      rest_chain,
+      rest_beats,
+      guard_split
+  );
 
   // Candidate reads: the 2Nx2N PU, then the four NxN PUs, one a cycle from
   // the entry cycle on
@@ -509,7 +529,7 @@ module tpz_tree_walk
         StEnter: begin
           if (enter_outside) begin
             ret_add <= 1'b0;
-            state <= StReturn;
+            state   <= StReturn;
           end else begin
             if (fallback_now) fallback_hit <= 1'b1;
             if (split_try && !fallback_now && !split_now) split_hit <= 1'b1;
@@ -551,7 +571,7 @@ module tpz_tree_walk
         end
 
         StCost: begin
-          nom <= nom + add_chain_q;
+          nom   <= nom + add_chain_q;
           beats <= beats + add_beats_q;
           if (cur.beside) begin
             side_mark <= nom + side_chain_q;
@@ -597,7 +617,7 @@ module tpz_tree_walk
         StEval: begin
           if (leaf_handover) begin
             ret_add <= 1'b0;
-            state <= StReturn;
+            state   <= StReturn;
           end else if (judge_start) begin
             if (cur.explore || fin_open) begin
               state <= cur.explore ? StJudge : StDecide;

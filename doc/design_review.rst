@@ -227,7 +227,7 @@ now states a lane latency per block size.
        (algorithm specification, Nominal count and cycle guard)
      - the nominal count is checked against the model in every top-level
        test; the assertion in tpz_tree's checker against measured cycles is
-       switched off, because real cycles are 1.8 to 3.3 times the count
+       switched off, because real cycles are 1.8 to 3.2 times the count
 
 Review of the first full-search build
 -------------------------------------
@@ -264,10 +264,14 @@ count of the specification.
      - chroma starts with its hypothesis' luma; chroma blocks of 4x4 and 8x8
        run every distinct mode from the CU's start, larger ones the
        first-ranked mode's five and the winner's new modes after the decision
-     - planned: chroma still follows the luma decision in the hardware;
-       ``other_rank_every_size``, where a candidate other than the
-       first-ranked wins at every CU size, is bit-exact, and the
-       ``chroma_*`` tests hold chroma modes that only the winner allows
+     - 8x8 CUs run every distinct chroma mode from the CU's start on the
+       loop path and pick it after each hypothesis' luma decision. With the
+       walk now ahead of the evaluation, ``cycles_guard_noise_depth34`` went
+       from 6,415 to 4,703 cycles per CTU (``make test-top``). Larger CUs are
+       planned. ``other_rank_every_size``,
+       where a candidate other than the first-ranked wins at every CU size,
+       is bit-exact, and the ``chroma_*`` tests hold chroma modes that only
+       the winner allows
    * - 23
      - The nominal count read 1.3 to 1.7 times below the real cycles, so the
        guard bounded nothing and its check was off
@@ -277,7 +281,7 @@ count of the specification.
        cycle guard)
      - the count of every CTU is checked bit for bit against the model in
        every top-level test; the nominal check of ``tpz_tree_chk`` against
-       real cycles is planned and stays off while real cycles are 1.8 to 3.3
+       real cycles is planned and stays off while real cycles are 1.8 to 3.2
        times the count
    * - 24
      - A fixed fallback limit does not bound the CTU, because the fallbacks

@@ -1137,7 +1137,7 @@ one before it. On a fallback CU the last result is summed, the luma and then
 the evaluation report the hypothesis, the record starts the finalize, the next
 CU starts after the fill and its luma request goes to the lane port 2 cycles
 later. Over the 264 CUs that follow a fallback CU in
-``cycles_guard_noise_depth34`` that takes 13 cycles on average and at most 23
+``cycles_guard_noise_depth34`` that takes 23 cycles on average and at most 33
 (``make test-top``). The checker prints the gap and the mean cycles from one
 CU start to the next at the end of each run.
 
@@ -1214,13 +1214,13 @@ Depth range, split      Budget   Period  Real   Count  Test
 {0,1}, split on         2,200    4,681   4,478  2,432  ``second_candidate_64x64``
 {1,2}, split on         1,984    6,216   6,068  2,564  ``cycles_guard_noise_depth12``
 {1,2}, split on         1,984    6,935   6,907  2,564  ``cycles_guard_mandel_depth12``
-{1,2}, split on         1,984    4,880   4,997  2,564  ``tu_split_on`` (fractal, QP 27)
-{1,2}, split off        1,984    3,677   3,770  1,728  ``tu_split_off`` (fractal, QP 27)
-{2,3}, split on         2,600    8,056   7,973  2,590  ``cycles_guard_noise_depth23``
-{2,3}, split on         2,600    8,423   8,391  2,590  ``cycles_guard_mandel_depth23``
-{3,4}, split on         2,624    5,926   5,879  2,596  ``cycles_guard_noise_depth34``
-{3,4}, split on         2,624    6,035   6,012  2,596  ``cycles_guard_mandel_depth34``
-reset range, split on   2,900    7,292   6,884  2,432  ``cycles_target_noise_reset``
+{1,2}, split on         1,984    4,882   4,979  2,564  ``tu_split_on`` (fractal, QP 27)
+{1,2}, split off        1,984    3,678   3,727  1,728  ``tu_split_off`` (fractal, QP 27)
+{2,3}, split on         2,600    7,996   7,908  2,590  ``cycles_guard_noise_depth23``
+{2,3}, split on         2,600    8,362   8,354  2,590  ``cycles_guard_mandel_depth23``
+{3,4}, split on         2,624    4,703   4,640  2,596  ``cycles_guard_noise_depth34``
+{3,4}, split on         2,624    4,613   4,624  2,596  ``cycles_guard_mandel_depth34``
+reset range, split on   2,900    6,769   6,038  2,432  ``cycles_target_noise_reset``
 ======================  =======  ======  =====  =====  ===================================
 
 The budgets are the architecture's rows for the worst case of each range

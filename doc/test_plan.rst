@@ -444,14 +444,10 @@ Test                                    What it checks
 Results
 -------
 
-The table below is a run of the top-level list on the current build, five
+The table below is a run of the top-level list on the current build, eight
 tests at a time, with the default guard limits of 2,600 unless a picture names
 others (``make test-top``, 75 passed and 0 failed with the same-streams check
-of the two ``latency*`` tests, and 15 known failures). The rows of
-``other_rank_every_size`` and the four ``chroma_*`` tests come from a later run
-of the whole list two tests at a time, whose cycle figures for every other
-test are the same as below. Its wall times are only a guide, because other
-builds shared the machine. Every test that compares
+of the two ``latency*`` tests, and 15 known failures). Every test that compares
 streams is bit-exact with all three invariants and the harness's own checks,
 every count stays within the picture's GUARD_FALLBACK, and the two
 ``latency*`` tests give identical streams. The fifteen cycle tests fail only
@@ -462,99 +458,99 @@ test has no two CTUs of one picture in a row.
 Test                                         Result  Wall  Cycles  Period      Nominal
                                                       (s)    /CTU             max/mean
 ===========================================  ======  ====  ======  ======  ===========
-``one_ctu_p010_bd10_qp32``                   PASS      13  18,190       -  2,432/2,432
-``one_ctu_planar8_bd8_qp22``                 PASS      14  19,416       -  2,432/2,432
-``flat_p010_bd8_qp27``                       PASS      12  17,541       -  2,432/2,432
-``two_wide_planar8_bd8_qp27``                PASS      16  12,405   7,415  2,432/2,432
-``one_wide_p010_bd8_qp37``                   PASS      21  13,033   8,526  2,432/2,432
-``mid_ctu_planar8_bd10_qp22``                PASS      43   8,086   6,474  2,598/2,065
-``mid_ctu_p010_bd10_qp51``                   PASS      38   8,127   6,530  2,598/2,065
-``noise_p010_bd10_qp22``                     PASS     151   7,980   7,594  2,600/2,445
-``noise_planar8_bd8_qp0``                    PASS      12  18,930       -  2,432/2,432
-``cellauto_planar8_bd8_stride4k``            PASS      26  10,195   7,085  2,432/2,432
-``gradients_720p_stripe_p010_bd10_qp27``     PASS     155   5,754   5,414  2,432/1,624
-``back_to_back``                             PASS      82   8,179   6,591  2,598/2,248
-``one_ctu_pictures``                         PASS      46   8,969       -  2,432/2,432
-``ring_reuse``                               PASS      83   8,335   6,362  2,598/2,206
-``apb_errors``                               PASS      52   8,838       -  2,432/2,432
-``latency20_seed1``                          PASS      60   7,868   6,842  2,598/2,187
-``latency200_seed2``                         PASS      56   7,922   6,827  2,598/2,187
-``reset_mid_traffic``                        PASS      44   8,608   6,440  2,598/2,106
-``ring_full_one_ctu``                        PASS     221  16,334       -  2,432/2,432
-``cycles_noise_depth34``                     KNOWN     30   7,472   6,415  2,596/2,596
-``cycles_noise_depth23``                     KNOWN     41   9,273   8,304  2,590/2,590
-``cycles_noise_depth12``                     KNOWN     37   7,242   6,294  2,564/2,564
-``second_candidate_64x64``                   PASS      43   5,177   4,702  2,432/2,432
-``flat_ties_mid``                            PASS      79   5,704   5,040  3,072/1,785
-``noise_clip_planar8_bd10_qp22``             PASS      29   6,841   5,585  2,596/2,035
-``edge_200x120_mandel_p010_bd10_qp32``       PASS      33   7,845   6,142  2,588/1,972
-``edge_200x120_noise_planar8_bd8_qp22``      PASS      35   6,356   4,946  2,594/2,033
-``edge_200x120_mid_p010_bd8_qp37``           PASS      19   4,464   3,685  2,596/2,035
-``edge_1080p_stripe_mandel_p010_bd10_qp27``  PASS     287   7,404   7,202  2,588/2,510
-``tu_split_on``                              PASS      25   6,158   4,952  2,564/1,774
-``tu_split_off``                             PASS      28   4,906   3,741  1,728/1,162
-``guard_not_reached``                        PASS      30  12,457  10,750  3,136/3,136
-``guard_split_only``                         PASS      23  10,549   8,845  2,240/2,240
-``guard_both``                               PASS      24   8,985   7,266  2,128/2,128
-``search_settings_back_to_back``             PASS      85   5,814   4,675  3,072/1,959
-``cycles_target_noise_reset``                KNOWN     41   8,862   7,395  2,432/2,432
-``cycles_target_noise_depth34``              KNOWN     35   7,472   6,415  2,596/2,596
-``cycles_target_noise_depth23``              KNOWN     42   9,273   8,304  2,590/2,590
-``cycles_target_noise_depth12``              KNOWN     37   7,242   6,294  2,564/2,564
-``other_rank_every_size``                    PASS     138   4,639   4,022  2,816/1,985
-``chroma34_depth24``                         PASS      60  15,692  14,200  3,264/3,264
-``unsplit_wins_depth01``                     PASS      45   5,222   4,728  2,432/2,432
-``unsplit_wins_depth12``                     PASS      55   7,342   6,864  2,816/2,816
-``loop_handover_depth24_mandel``             PASS      80  16,248  15,022  3,264/3,264
-``loop_handover_whole_range_saddle``         PASS     107  21,756  20,471  6,556/6,556
-``chroma_later_winner_every_size``           PASS      37   5,731   6,768  3,072/2,095
-``chroma_nxn_derived_mode``                  PASS      29  13,786       -  3,072/3,072
-``chroma_edges_p010_bd10_qp22``              PASS      92  17,901  13,239  6,556/4,249
-``chroma_edges_planar8_bd8_qp32``            PASS      83  14,718  12,926  3,264/2,781
-``guard_floor_limits``                       PASS      47   5,832   5,177  3,072/1,990
-``cycles_guard_noise_depth34``               KNOWN     39   7,472   6,415  2,596/2,596
-``cycles_guard_noise_depth23``               KNOWN     46   9,273   8,304  2,590/2,590
-``cycles_guard_noise_depth12``               KNOWN     36   7,242   6,294  2,564/2,564
-``cycles_guard_noise_depth01``               KNOWN     31   5,629   4,661  2,432/2,432
-``cycles_guard_mandel_depth34``              KNOWN     38   7,549   6,519  2,596/2,596
-``cycles_guard_mandel_depth23``              KNOWN     49   9,651   8,644  2,590/2,590
-``cycles_guard_mandel_depth12``              KNOWN     40   8,019   7,019  2,564/2,564
-``cycles_guard_mandel_depth01``              KNOWN     33   6,453   5,487  2,432/2,432
-``random_mixed_seed101``                     PASS      30   6,507   4,907  3,072/2,181
-``random_mixed_seed102``                     PASS      28   5,800   3,638  3,376/1,816
-``random_mixed_seed103``                     PASS      37   6,756   4,582  3,136/2,482
-``random_mixed_seed104``                     PASS      26   6,794   3,963  3,072/2,496
-``random_spec33_seed201``                    PASS      23   4,638   3,275  3,072/2,160
-``random_spec33_seed202``                    PASS      24   4,642   2,350  3,072/2,184
-``random_spec33_seed203``                    PASS      22   4,830   2,186  2,596/1,742
-``random_spec44_seed301``                    PASS      28   5,288   2,800  3,072/2,172
-``random_spec44_seed302``                    PASS      32   6,286   4,756  3,072/2,640
-``random_spec44_seed303``                    PASS      32   5,942   4,460  3,072/2,640
-``random_flat_seed401``                      PASS      24   4,444   2,678  3,072/1,998
-``random_flat_seed402``                      PASS      19   3,953   2,272  3,072/1,508
-``tu_split_depth33_rdo2``                    PASS       7  10,562       -  3,072/3,072
-``nxn_spec_stripes_p010_bd10_qp22``          PASS      28  11,291   9,506  3,072/3,072
-``nxn_spec_stripes_planar8_bd8_qp37``        PASS      25  11,010   9,479  3,072/3,072
-``nxn_only_stripes_p010_bd8_qp30``           PASS      19   7,805   6,334  3,072/3,072
-``nxn_edge_stripes_planar8_bd10_qp45``       PASS      41   7,739   6,364  3,072/2,250
-``nxn_guard_stripes_p010_bd10_qp27``         PASS      39   7,403   6,431  2,596/2,596
-``split8_stripes_p010_bd10_qp27``            PASS      29  12,064  10,457  3,136/3,136
-``split8_stripes_planar8_bd8_qp17``          PASS      19   6,813   5,534  3,072/3,072
-``split8_rdo1_stripes_planar8_bd10_qp32``    PASS      27  11,258   9,787  3,136/3,136
-``split8_stripes_p010_bd8_qp12``             PASS      15   7,039   5,577  3,072/3,072
-``split8_off_stripes_p010_bd8_qp37``         PASS      26  10,230   8,529  2,240/2,240
-``split8_off_stripes_planar8_bd10_qp22``     PASS      18   6,814   5,613  2,176/2,176
-``speculation_one_ctu``                      PASS      14  10,931       -  3,072/3,072
-``speculation_back_to_back``                 PASS      42   9,130   8,368  3,136/3,090
-``random_stripes34_seed901``                 PASS      37   7,443   6,129  3,072/2,976
-``random_stripes23_seed902``                 PASS      39   8,073   5,739  2,912/2,286
-``random_init_seed3``                        PASS      13  18,190       -  2,432/2,432
-``random_init_seed11``                       PASS       8  11,366       -  2,596/2,596
-``random_init_seed17``                       PASS      10   8,506       -  3,072/3,072
+``one_ctu_p010_bd10_qp32``                   PASS      13  17,279       -  2,432/2,432
+``one_ctu_planar8_bd8_qp22``                 PASS      13  18,549       -  2,432/2,432
+``flat_p010_bd8_qp27``                       PASS      11  16,681       -  2,432/2,432
+``two_wide_planar8_bd8_qp27``                PASS      19  11,822   6,868  2,432/2,432
+``one_wide_p010_bd8_qp37``                   PASS      17  12,262   7,543  2,432/2,432
+``mid_ctu_planar8_bd10_qp22``                PASS      44   7,074   5,453  2,598/2,065
+``mid_ctu_p010_bd10_qp51``                   PASS      45   7,019   5,435  2,598/2,065
+``noise_p010_bd10_qp22``                     PASS     182   6,957   6,560  2,600/2,445
+``noise_planar8_bd8_qp0``                    PASS      16  17,770       -  2,432/2,432
+``cellauto_planar8_bd8_stride4k``            PASS      37   9,697   6,691  2,432/2,432
+``gradients_720p_stripe_p010_bd10_qp27``     PASS     174   5,003   4,667  2,432/1,624
+``back_to_back``                             PASS     113   7,383   5,714  2,598/2,248
+``one_ctu_pictures``                         PASS      67   8,303       -  2,432/2,432
+``ring_reuse``                               PASS      91   7,397   5,324  2,598/2,206
+``apb_errors``                               PASS      67   8,078       -  2,432/2,432
+``latency20_seed1``                          PASS      54   6,867   5,787  2,598/2,187
+``latency200_seed2``                         PASS      59   6,923   5,756  2,598/2,187
+``reset_mid_traffic``                        PASS      51   7,680   5,382  2,598/2,106
+``ring_full_one_ctu``                        PASS     270  16,244       -  2,432/2,432
+``cycles_noise_depth34``                     KNOWN     35   5,758   4,703  2,596/2,596
+``cycles_noise_depth23``                     KNOWN     46   8,960   7,996  2,590/2,590
+``cycles_noise_depth12``                     KNOWN     36   7,162   6,216  2,564/2,564
+``second_candidate_64x64``                   PASS      53   5,155   4,681  2,432/2,432
+``flat_ties_mid``                            PASS      84   5,129   4,523  3,072/1,785
+``noise_clip_planar8_bd10_qp22``             PASS      27   5,136   3,904  2,596/2,035
+``edge_200x120_mandel_p010_bd10_qp32``       PASS      36   7,065   5,405  2,588/1,972
+``edge_200x120_noise_planar8_bd8_qp22``      PASS      33   6,270   4,888  2,594/2,033
+``edge_200x120_mid_p010_bd8_qp37``           PASS      27   4,798   4,002  2,596/2,035
+``edge_1080p_stripe_mandel_p010_bd10_qp27``  PASS     295   6,583   6,380  2,588/2,510
+``tu_split_on``                              PASS      33   6,087   4,882  2,564/1,774
+``tu_split_off``                             PASS      27   4,841   3,678  1,728/1,162
+``guard_not_reached``                        PASS      32  11,876  10,195  3,136/3,136
+``guard_split_only``                         PASS      26   9,733   8,067  2,240/2,240
+``guard_both``                               PASS      21   8,437   6,723  2,128/2,128
+``search_settings_back_to_back``             PASS      94   5,228   4,165  3,072/1,959
+``cycles_target_noise_reset``                KNOWN     39   8,209   6,769  2,432/2,432
+``cycles_target_noise_depth34``              KNOWN     24   5,758   4,703  2,596/2,596
+``cycles_target_noise_depth23``              KNOWN     46   8,960   7,996  2,590/2,590
+``cycles_target_noise_depth12``              KNOWN     34   7,162   6,216  2,564/2,564
+``other_rank_every_size``                    PASS      64   4,600   3,978  2,816/1,985
+``chroma34_depth24``                         PASS      63  12,076  10,704  3,264/3,264
+``unsplit_wins_depth01``                     PASS      59   5,201   4,706  2,432/2,432
+``unsplit_wins_depth12``                     PASS      80   7,261   6,783  2,816/2,816
+``loop_handover_depth24_mandel``             PASS      66  12,226  11,041  3,264/3,264
+``loop_handover_whole_range_saddle``         PASS      89  17,244  15,814  6,556/6,556
+``chroma_later_winner_every_size``           PASS      25   5,580   6,689  3,072/2,095
+``chroma_nxn_derived_mode``                  PASS      14   9,290       -  3,072/3,072
+``chroma_edges_p010_bd10_qp22``              PASS      37  14,007   9,536  6,556/4,249
+``chroma_edges_planar8_bd8_qp32``            PASS      26  10,770   8,601  3,264/2,781
+``guard_floor_limits``                       PASS      38   5,268   4,647  3,072/1,990
+``cycles_guard_noise_depth34``               KNOWN     28   5,758   4,703  2,596/2,596
+``cycles_guard_noise_depth23``               KNOWN     43   8,960   7,996  2,590/2,590
+``cycles_guard_noise_depth12``               KNOWN     33   7,162   6,216  2,564/2,564
+``cycles_guard_noise_depth01``               KNOWN     26   5,608   4,639  2,432/2,432
+``cycles_guard_mandel_depth34``              KNOWN     24   5,680   4,613  2,596/2,596
+``cycles_guard_mandel_depth23``              KNOWN     44   9,382   8,362  2,590/2,590
+``cycles_guard_mandel_depth12``              KNOWN     37   7,938   6,935  2,564/2,564
+``cycles_guard_mandel_depth01``              KNOWN     32   6,431   5,466  2,432/2,432
+``random_mixed_seed101``                     PASS      23   5,686   4,380  3,072/2,181
+``random_mixed_seed102``                     PASS      25   5,075   3,108  3,376/1,816
+``random_mixed_seed103``                     PASS      29   5,576   3,442  3,136/2,482
+``random_mixed_seed104``                     PASS      18   5,290   2,956  3,072/2,496
+``random_spec33_seed201``                    PASS      21   4,622   3,256  3,072/2,160
+``random_spec33_seed202``                    PASS      28   4,639   2,346  3,072/2,184
+``random_spec33_seed203``                    PASS      23   4,430   1,964  2,596/1,742
+``random_spec44_seed301``                    PASS      25   4,214   1,989  3,072/2,172
+``random_spec44_seed302``                    PASS      29   5,013   3,638  3,072/2,640
+``random_spec44_seed303``                    PASS      26   4,632   3,326  3,072/2,640
+``random_flat_seed401``                      PASS      20   3,431   1,980  3,072/1,998
+``random_flat_seed402``                      PASS      20   3,609   2,007  3,072/1,508
+``tu_split_depth33_rdo2``                    PASS       7  10,338       -  3,072/3,072
+``nxn_spec_stripes_p010_bd10_qp22``          PASS      22   7,788   5,995  3,072/3,072
+``nxn_spec_stripes_planar8_bd8_qp37``        PASS      20   7,447   5,866  3,072/3,072
+``nxn_only_stripes_p010_bd8_qp30``           PASS      17   6,310   4,840  3,072/3,072
+``nxn_edge_stripes_planar8_bd10_qp45``       PASS      30   5,434   4,193  3,072/2,250
+``nxn_guard_stripes_p010_bd10_qp27``         PASS      30   5,706   4,725  2,596/2,596
+``split8_stripes_p010_bd10_qp27``            PASS      33  12,251  10,668  3,136/3,136
+``split8_stripes_planar8_bd8_qp17``          PASS      20   6,942   5,705  3,072/3,072
+``split8_rdo1_stripes_planar8_bd10_qp32``    PASS      31  11,542  10,068  3,136/3,136
+``split8_stripes_p010_bd8_qp12``             PASS      20   7,158   5,712  3,072/3,072
+``split8_off_stripes_p010_bd8_qp37``         PASS      25   9,540   7,909  2,240/2,240
+``split8_off_stripes_planar8_bd10_qp22``     PASS      16   6,157   4,996  2,176/2,176
+``speculation_one_ctu``                      PASS      12   9,033       -  3,072/3,072
+``speculation_back_to_back``                 PASS      31   7,898   7,151  3,136/3,090
+``random_stripes34_seed901``                 PASS      24   5,714   4,503  3,072/2,976
+``random_stripes23_seed902``                 PASS      34   8,134   5,842  2,912/2,286
+``random_init_seed3``                        PASS       9  17,279       -  2,432/2,432
+``random_init_seed11``                       PASS       6  11,119       -  2,596/2,596
+``random_init_seed17``                       PASS       9   7,796       -  3,072/3,072
 ===========================================  ======  ====  ======  ======  ===========
 
 In the cycle tests the encoder's real cycles from a CTU's first job to its
-last result are 1.8 to 3.3 times the nominal count of the same CTUs
+last result are 1.8 to 3.2 times the nominal count of the same CTUs
 (``tpz_tree_chk`` prints both in each log), so the nominal count does not
 bound the real cycles yet.
 

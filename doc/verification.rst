@@ -385,7 +385,9 @@ Latches and combinational loops only warn in this flow, so ``make elab`` stays
 the check for those.
 
 The figures below come from ``make synth`` with ``SYN_JOBS=1`` and
-``SYN_MEMORY_KB=8000000`` on the RTL of this revision, on a machine shared
+``SYN_MEMORY_KB=8000000`` on the RTL of this revision before the rework of
+the short 4x4 transforms, the rough predictor and SATD, the edge map read and
+the pool's issue choice, on a machine shared
 with other synthesis runs. The run was stopped once after its first 16
 blocks, to put the parents of the tpz_rdo blocks first. The remaining blocks
 were then run by their own rule in that order, and ``make synth-time`` timed
@@ -444,7 +446,8 @@ tpz_fetch                 52,714     5,847   65      +952
 tpz_out                   10,598     1,582   0       +1,494
 tpz_pre                   74,216     6,717   0       +449
 tpz_tree, edge stubbed    307,470    25,006  92      +227
-tpz_rmd, unit run         410,977    26,177  16      +353
+tpz_rmd, before           410,977    26,177  16      +353
+tpz_rmd                   383,992    25,770  16      +293
 tpz_rdo_cache             12,893     726     48      +1,474
 tpz_rdo_pred              185,808    4,140   0       +602
 tpz_rdo_fwd               108,572    2,975   0       +499
@@ -461,6 +464,11 @@ tpz_rdo_sched             2,125      492     0       +1,085
 tpz_rdo_transpose, flops  368,000    66,291  0       +781
 tpz_rdo_scratch           86,522     10,572  56      +621
 tpz_tree_lanes            134,621    12,294  0       +571
+tpz_tree_edge             104,805    12,262  75      +813
+tpz_tree_walk             21,806     1,762   0       +692
+tpz_tree_fin              1,211      153     0       +1,284
+tpz_tree_chroma, before   8,534      593     0       +935
+tpz_tree_chroma           17,009     1,362   0       +769
 ========================  =========  ======  ======  ================
 
 tpz_rdo_loop came to 340,789 cells (+382 ps) on the RTL before its original

@@ -134,16 +134,16 @@ build.
 | tpz_rmd unit tests | 14 passed, 0 failed | `make test-rmd` |
 | tpz_fetch unit tests | 17 passed, 0 failed | `make test-fetch` |
 | RAM wrapper tests, behavioural against macro tiling | 18 passed, 0 failed | `make test-ram` |
-| CTU period, 10-bit noise at QP 22, 200-cycle latency and 10% stalls, default guard limits, depths {3,4} / {2,3} / {1,2} / {0,1} / reset range (target 3,000) | mean 5,926 / 8,056 / 6,216 / 4,639 / 7,292, worst 6,128 / 8,405 / 6,349 / 4,739 / 7,602 cycles | `make test-top` (cycles_guard_noise_depth34, 23, 12, 01, cycles_target_noise_reset) |
-| The same on the fractal at QP 27, {3,4} / {2,3} / {1,2} / {0,1} | mean 6,035 / 8,423 / 6,935 / 5,466 cycles | `make test-top` (cycles_guard_mandel_*) |
-| Nominal count of the noise CTUs, and the encoder's real cycles from first job to last result | count 2,596 / 2,590 / 2,564 / 2,432 / 2,432, never above GUARD_FALLBACK; real 5,879 / 7,973 / 6,068 / 4,289 / 6,884 mean | `make test-top` (same tests, tpz_tree_chk) |
+| CTU period, 10-bit noise at QP 22, 200-cycle latency and 10% stalls, default guard limits, depths {3,4} / {2,3} / {1,2} / {0,1} / reset range (target 3,000) | mean 4,703 / 7,996 / 6,216 / 4,639 / 6,769, worst 4,784 / 8,206 / 6,349 / 4,739 / 6,959 cycles | `make test-top` (cycles_guard_noise_depth34, 23, 12, 01, cycles_target_noise_reset) |
+| The same on the fractal at QP 27, {3,4} / {2,3} / {1,2} / {0,1} | mean 4,613 / 8,362 / 6,935 / 5,466 cycles | `make test-top` (cycles_guard_mandel_*) |
+| Nominal count of the noise CTUs, and the encoder's real cycles from first job to last result | count 2,596 / 2,590 / 2,564 / 2,432 / 2,432, never above GUARD_FALLBACK; real 4,640 / 7,908 / 6,068 / 4,289 / 6,038 mean | `make test-top` (same tests, tpz_tree_chk) |
 | RDO lane latency of a chain job from the first prediction beat (accept + 4), 4x4 block path / 8x8 / 16x16 / 32x32 (limits 28, 64, 210) | 9 / 28 / 64 / 210 cycles, also behind one or two background blocks of any size, and the same from the first offer | `make test-rdo` (latency_*) |
 | Issue of a dependent job, result taken to job on the lane port (architecture: 2) | at most 2 cycles for every request offered before its result, 4 cycles for one offered after it, as chroma blocks and the next 32x32 block of a candidate still are | `make test-top` (tpz_tree_chk, a_issue_delay) |
 | 4x4 loop turn, first prediction beat of one loop job to that of a job spliced from it (architecture: 9) | 9 cycles, 10 for the second job of a lane's pair, also with blocks predicted on both lanes; asserted on every loop job whose original was loaded when it was taken | `make test-rdo` (loop_chain*) |
 | RDO lane issue interval, 4x4 / 8x8 / 16x16 / 32x32 | 1 / 4 / 16 / 64 cycles | `make test-rdo` |
 | tpz_rmd cycles per CTU with every list at 10, depths {0,1} / {1,2} / {2,3} / {3,4} / 0 to 4 | 2,628 / 2,618 / 2,623 / 2,890 / 6,763 at most | `make test-rmd` (depth_*) |
 | Fetch period per CTU at 200-cycle latency, P010 / 8-bit planar | 1,286 / 1,603 (budget 1,296 / 1,664) | `make test-fetch` (budget_p010, budget_planar8) |
-| Whole design at 2,600 ps, slow corner, before placement, 34 of 35 blocks synthesized on this build's RTL (cells, flops, macros, area, worst slack) | 4,168,485 cells, 222,745 flops, 522 macros, 612,677 um2, -163 ps over the linked part; tpz_rmd_pred missing, table per unit in `doc/verification.rst` | `make synth` (steps `synth-elab`, `synth-blocks`, `synth-time`) |
+| Whole design at 2,600 ps, slow corner, before placement, 34 of 35 blocks synthesized on this build's RTL before its area and path rework (cells, flops, macros, area, worst slack) | 4,168,485 cells, 222,745 flops, 522 macros, 612,677 um2, -163 ps over the linked part; tpz_rmd_pred missing, table per unit in `doc/verification.rst` | `make synth` (steps `synth-elab`, `synth-blocks`, `synth-time`) |
 | Formal proofs, unbounded | 5 of 5 proved | `make formal` |
 | Line / branch coverage of the RTL over the top-level tests | 97.4% / 97.7% | `make coverage` |
 | Test plan cover points hit | 39 of 39, none excluded | `make coverage` |
@@ -156,8 +156,8 @@ build.
 Targets not met:
 
 - Target 1 is missed by two to three times. With the default guard limits
-  the CTU period is 4,639 to 8,056 cycles on 10-bit noise at QP 22 and 5,466
-  to 8,423 on the fractal at QP 27 over the four two-depth ranges (`make
+  the CTU period is 4,639 to 7,996 cycles on 10-bit noise at QP 22 and 4,613
+  to 8,362 on the fractal at QP 27 over the four two-depth ranges (`make
   test-top`, cycles_guard_*, listed as known failures). The best figures of
   earlier builds were 4,901 to 6,776 on the noise picture. The 1920x1080
   picture of `make perf` ran at 6,668 cycles per CTU with a mean period of
@@ -182,14 +182,21 @@ Targets not met:
   largest caps (`make test-rmd`), which the reset settings use until tpz_pre's
   ranges are wired in. Every two-depth range is under 2,900.
 - `make synth` has not finished the whole design. 34 of its 35 blocks were
-  synthesized on this build's RTL at the 8 GB cap. tpz_rmd_pred fails in
-  ABC's area script at that cap after 10 minutes and is a black box in the
-  timing run.
+  synthesized at the 8 GB cap on this build's RTL before the rework of the
+  short 4x4 transforms, the rough predictor and SATD, the edge map read and
+  the pool's issue choice, and the whole flow has not been run since.
+  tpz_rmd_pred failed in ABC's area script at that cap after 10 minutes and
+  was a black box in the timing run. Its reworked form maps in 3.2 GB by the
+  same script (`make synth-unit`, see below).
 - The stitched timing run fails by 163 ps (`make synth`). Every failing path
   starts at `tag_q` of the loop's inverse short transform in lane 1 and runs
   through the loop and lane control, either into the projected references
   and above row of both lanes' predictors (-163 and -150 ps) or through
   tpz_tree_lanes into the bypass flops of tpz_tree_edge's banks (-149 ps).
+  The loop store's slot lookup is now registered a cycle ahead and the pool
+  selects its issue choice by the lanes' ready bits last, which takes the
+  slowest steps off these paths in unit runs (`make synth-unit`, tpz_rdo_loop
+  and tpz_tree_lanes), but the stitched timing has not been repeated.
 
 Features not built yet:
 
@@ -198,7 +205,7 @@ Features not built yet:
   split decided per 32x32 node), the next CU's first job issued within 2
   cycles of the result it waits for (the walk and the finalize now run beside
   the evaluation, but the next CU still starts only after the current CU's
-  decision, 13 cycles on average after a fallback CU's last result in `make
+  decision, 23 cycles on average after a fallback CU's last result in `make
   test-top`, cycles_guard_noise_depth34), chroma of CUs from 16x16 up started
   with its luma and chosen after the luma decision among the winner's legal
   modes, chroma of a decided CU beside the next CU's luma, the first PU of
@@ -270,6 +277,28 @@ Known weaknesses:
 - The hold pool makes tpz_tree_lanes 134,600 cells, against 72,000 without
   it (`make synth-unit`, +571 ps), and tpz_tree_pool alone takes 65,800 of
   them. tpz_rdo_lane is 691 lines, most of them port connections.
+- tpz_tree_chk's check of the gap between a CU's last result and the next
+  CU's first job (`a_cu_gap`, at most 2 cycles after a fallback CU) is
+  switched off in its bind file, because the next CU still enters the
+  evaluation only after the current CU's decision.
+- An 8x8 CU with an NxN hypothesis alone runs up to seven chroma modes
+  (14 beats) beside its 14 NxN jobs, 28 lane beats against the 26 that the
+  count charges, so the beat part may read below the lanes' load there. A
+  CU's chroma runs also wait until every run of the CU before it is back.
+  The tenth chroma mode of an 8x8 CU (PU 0's second candidate, run in loop
+  slot 1) and the reuse of that slot have no cover point.
+- tpz_tree_eval has 609 lines of logic and tpz_tree_walk 606, just over the
+  house limit of about 600.
+- The forward 4x4 short transform takes only the low 11 bits of a residual
+  and the second inverse pass no longer clips, both on the bound of 10-bit
+  samples and levels, which no assertion checks.
+- The pool's issue choice was reworked for timing without a finished
+  equivalence proof (eqy ran out of time), so it rests on the bit-exact
+  top-level tests. The longest path from a lane's ready into tpz_tree now
+  runs through the pool's data select and substitution into the lane
+  register.
+- The stitched timing run of `make synth` needs 10.9 GB, above the 8 GB cap
+  of a block, under a cap of its own of 12 GB.
 - The original cache keeps two whole CTUs in 12 RAMs (184,320 bits), more
   than the architecture's two 32x32 quadrants plus chroma, because a CTU
   start fills a whole half.

@@ -145,10 +145,10 @@ build.
 | Fetch period per CTU at 200-cycle latency, P010 / 8-bit planar | 1,286 / 1,603 (budget 1,296 / 1,664) | `make test-fetch` (budget_p010, budget_planar8) |
 | Whole design at 2,600 ps, slow corner, before placement, 34 of 35 blocks synthesized on this build's RTL before its area and path rework (cells, flops, macros, area, worst slack) | 4,168,485 cells, 222,745 flops, 522 macros, 612,677 um2, -163 ps over the linked part; tpz_rmd_pred missing, table per unit in `doc/verification.rst` | `make synth` (steps `synth-elab`, `synth-blocks`, `synth-time`) |
 | Formal proofs, unbounded | 5 of 5 proved | `make formal` |
-| Line / branch coverage of the RTL over the top-level tests | 97.4% / 97.7% | `make coverage` |
+| Line / branch coverage of the RTL over the top-level tests | 97.3% / 97.5% | `make coverage` |
 | Test plan cover points hit | 39 of 39, none excluded | `make coverage` |
 | Mutants of tpz_ctl, tpz_fetch, tpz_rmd, tpz_rdo, tpz_tree and tpz_out (26 rows) | 22 killed (6 of them by bounded formal checks), 2 proved equivalent by eqy (2, 30), 2 waived (17, 37) | `make mutants` |
-| Whole CI run (`.ci/run`) in a fresh clone with an empty HOME | 36 minutes on 8 cores beside one other build, before ccache (checks 857 s, formal 31 s, mutants 1,254 s), 555 passed and 0 failed over every test program | |
+| Whole CI run (`.ci/run`) in a fresh clone with an empty HOME | 24 minutes on 8 cores beside one synthesis run, with ccache (checks 858 s, formal 66 s, mutants 512 s), 560 passed and 0 failed over every test program | |
 | Mutant phase on 2 cores with ccache, on a shared machine at a load of 16 to 20 on 8 cores | 2,770 s, 26 of 26 passed: unmutated builds 564 s, top-level rows 99 to 209 s, tpz_rdo rows 96 to 190 s and 745 s for the one row that changes the model's header | `make mutants JOBS=2` |
 
 ## Known issues
@@ -252,13 +252,12 @@ Known weaknesses:
 - The transposers in regfile macros came to 16,500 cells each, the lane
   predictor to 200,375 cells and the four passes to 130,853 to 150,172 cells
   each (`make synth`).
-- The whole of `.ci/run` has not been run on 2 cores on this build, nor on 8
-  cores with ccache. Its first phase is bound by the top-level list with
-  coverage counters, whose tests add up to 4,824 s (`.ci/run` on 8 cores),
-  or about 40 minutes when spread over 2 cores. Its longest tests are
-  edge_1080p_stripe_mandel_p010_bd10_qp27 (369 s), ring_full_one_ctu
-  (320 s), gradients_720p_stripe_p010_bd10_qp27 (208 s) and
-  noise_p010_bd10_qp22 (206 s).
+- `.ci/run` has not been run on 2 cores. Its first phase is bound by the
+  top-level list with coverage counters, whose tests add up to 4,463 s
+  (`.ci/run` on 8 cores), about 37 minutes when spread over 2 cores. Its
+  longest tests are edge_1080p_stripe_mandel_p010_bd10_qp27 (308 s),
+  ring_full_one_ctu (269 s), noise_p010_bd10_qp22 (157 s) and
+  gradients_720p_stripe_p010_bd10_qp27 (150 s).
 - The tests cycles_target_noise_depth34, 23 and 12 code the same streams as
   cycles_guard_noise_depth34, 23 and 12 and hold a different figure of the
   same runs (cycles per CTU from PUSH against the worst period), so about two

@@ -384,51 +384,39 @@ paths into and out of it are not timed, but the rest of the design still is.
 Latches and combinational loops only warn in this flow, so ``make elab`` stays
 the check for those.
 
-The figures below come from ``make synth`` with ``SYN_JOBS=1`` and
-``SYN_MEMORY_KB=8000000`` on the RTL of this revision before the rework of
-the short 4x4 transforms, the rough predictor and SATD, the edge map read and
-the pool's issue choice, on a machine shared
-with other synthesis runs. The run was stopped once after its first 16
-blocks, to put the parents of the tpz_rdo blocks first. The remaining blocks
-were then run by their own rule in that order, and ``make synth-time`` timed
-the result. 34 of the 35 blocks finished. The target failed because
-tpz_rmd_pred failed in ABC's area script at the 8 GB cap after 10.4 minutes,
-and it is a black box in the timing run.
+The figures below come from one uninterrupted ``make synth`` with
+``SYN_JOBS=3`` and ``SYN_MEMORY_KB=7000000`` on the RTL of this revision. All
+35 blocks finished, and the stitched timing fails by 27.7 ps.
 
 =========  ========  =========  =======  ======  ==========  ======  =================
 Unit       Blocks    Cells      Flops    Macros  Area (um2)  Slack   Longest block run
 =========  ========  =========  =======  ======  ==========  ======  =================
-tpz_ctl    1 of 1    38,204     7,907    0       5,906       +1,393  3.7 min, 0.3 GB
-tpz_fetch  1 of 1    52,445     5,847    65      28,760      +1,352  1.7 min, 0.7 GB
-tpz_pre    1 of 1    84,164     6,717    0       10,040      +1,007  4.3 min, 1.4 GB
-tpz_rmd    4 of 5    286,714    22,611   16      38,464      +528    5.1 min, 2.8 GB
-tpz_tree   4 of 4    383,679    35,371   167     98,277      -149    15.2 min, 2.9 GB
-tpz_rdo    21 of 21  3,313,574  142,741  274     429,884     -163    8.2 min, 1.6 GB
-tpz_out    1 of 1    9,705      1,551    0       1,345       +1,706  0.5 min, 0.2 GB
+tpz_ctl    1 of 1    38,204     7,907    0       5,906       +1,393  3.5 min, 0.3 GB
+tpz_fetch  1 of 1    52,445     5,847    65      28,760      +1,352  1.5 min, 0.7 GB
+tpz_pre    1 of 1    84,164     6,717    0       10,040      +1,007  4.5 min, 1.4 GB
+tpz_rmd    5 of 5    409,984    25,770   16      51,462      -28     4.5 min, 3.1 GB
+tpz_tree   4 of 4    364,082    36,080   167     96,731      +235    12.7 min, 2.8 GB
+tpz_rdo    21 of 21  3,164,563  142,753  274     414,673     +94     8.1 min, 1.6 GB
+tpz_out    1 of 1    9,705      1,551    0       1,345       +1,706  0.4 min, 0.2 GB
 tpz_top    1 of 1    0          0        0       0           +972    0.1 min, 0.2 GB
-Total      34 of 35  4,168,485  222,745  522     612,677     -163
+Total      35 of 35  4,123,147  226,625  522     608,917     -28
 =========  ========  =========  =======  ======  ==========  ======  =================
 
 Slack is in ps at 2,600 ps, the worst over the endpoints in the unit, and the
 row of tpz_top covers its outputs. Blocks count the distinct netlists, so the
 RDO blocks that both lanes share count once, while cells count every
-instance. The lane predictor is the largest block of tpz_rdo (200,375 cells,
-7.4 minutes, 4.8 GB). The forward row and column passes are 145,192 and
-150,172 cells, the inverse column and row passes 130,853 and 136,291 cells,
-and the two transposers 16,500 cells each with their regfile macros.
-The stitched timing run took 7.8 minutes and 10.9 GB. With an 8 GB cap it
-ran out of memory, which is why it has a cap of its own
-(``SYN_TIME_MEMORY_KB``, 12 GB).
+instance. The rough predictor, which ABC's area script could not map under
+8 GB before its rework, took 4.5 minutes and 3.1 GB. The stitched timing run
+took 7.2 minutes and 10.8 GB. With an 8 GB cap it ran out of memory, which is
+why it has a cap of its own (``SYN_TIME_MEMORY_KB``, 12 GB).
 
-Every failing endpoint lies in the predictor of a lane or in the bank
-bypass flops of tpz_tree_edge, and every failing path starts at ``tag_q`` of
-the inverse short transform in the loop of lane 1 (total negative slack
--109,680 ps). The worst path reaches the loop control at 159 ps and the lane
-at 959 ps, enters the lane predictor at 1,378 ps and ends in its projected
-references (``g_projected``) at -163 ps. The same start reaches the
-predictor of lane 0 at -163 ps, the predictors' above row (``above_q``) at
--150 ps, and through tpz_tree_lanes (from 1,161 ps) the bypass flops of the
-edge banks at -149 ps.
+Every failing endpoint is a position register (``s1_pos``) of the rough
+predictor, on paths from the state of tpz_rmd_score (worst -27.7 ps, total
+negative slack -109 ps). The paths from the loop's inverse short transform
+into both lanes' predictors, which failed by 163 ps before the loop store's
+lookup was registered a cycle ahead, now have +94 ps, and the path through
+tpz_tree_lanes into the edge banks' bypass flops no longer appears among the
+worst.
 
 Units behind flat ports
 ~~~~~~~~~~~~~~~~~~~~~~~

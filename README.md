@@ -143,7 +143,7 @@ build.
 | RDO lane issue interval, 4x4 / 8x8 / 16x16 / 32x32 | 1 / 4 / 16 / 64 cycles | `make test-rdo` |
 | tpz_rmd cycles per CTU with every list at 10, depths {0,1} / {1,2} / {2,3} / {3,4} / 0 to 4 | 2,628 / 2,618 / 2,623 / 2,890 / 6,763 at most | `make test-rmd` (depth_*) |
 | Fetch period per CTU at 200-cycle latency, P010 / 8-bit planar | 1,286 / 1,603 (budget 1,296 / 1,664) | `make test-fetch` (budget_p010, budget_planar8) |
-| Whole design at 2,600 ps, slow corner, before placement, 34 of 35 blocks synthesized on this build's RTL before its area and path rework (cells, flops, macros, area, worst slack) | 4,168,485 cells, 222,745 flops, 522 macros, 612,677 um2, -163 ps over the linked part; tpz_rmd_pred missing, table per unit in `doc/verification.rst` | `make synth` (steps `synth-elab`, `synth-blocks`, `synth-time`) |
+| Whole design at 2,600 ps, slow corner, before placement, 35 of 35 blocks synthesized (cells, flops, macros, area, worst slack) | 4,123,147 cells, 226,625 flops, 522 macros, 608,917 um2, -27.7 ps; table per unit in `doc/verification.rst` | `make synth` (steps `synth-elab`, `synth-blocks`, `synth-time`) |
 | Formal proofs, unbounded | 5 of 5 proved | `make formal` |
 | Line / branch coverage of the RTL over the top-level tests | 97.3% / 97.5% | `make coverage` |
 | Test plan cover points hit | 39 of 39, none excluded | `make coverage` |
@@ -181,22 +181,10 @@ Targets not met:
 - tpz_rmd takes 6,763 cycles per CTU over the whole depth range at the
   largest caps (`make test-rmd`), which the reset settings use until tpz_pre's
   ranges are wired in. Every two-depth range is under 2,900.
-- `make synth` has not finished the whole design. 34 of its 35 blocks were
-  synthesized at the 8 GB cap on this build's RTL before the rework of the
-  short 4x4 transforms, the rough predictor and SATD, the edge map read and
-  the pool's issue choice, and the whole flow has not been run since.
-  tpz_rmd_pred failed in ABC's area script at that cap after 10 minutes and
-  was a black box in the timing run. Its reworked form maps in 3.2 GB by the
-  same script (`make synth-unit`, see below).
-- The stitched timing run fails by 163 ps (`make synth`). Every failing path
-  starts at `tag_q` of the loop's inverse short transform in lane 1 and runs
-  through the loop and lane control, either into the projected references
-  and above row of both lanes' predictors (-163 and -150 ps) or through
-  tpz_tree_lanes into the bypass flops of tpz_tree_edge's banks (-149 ps).
-  The loop store's slot lookup is now registered a cycle ahead and the pool
-  selects its issue choice by the lanes' ready bits last, which takes the
-  slowest steps off these paths in unit runs (`make synth-unit`, tpz_rdo_loop
-  and tpz_tree_lanes), but the stitched timing has not been repeated.
+- The stitched timing run of `make synth` fails by 27.7 ps, on paths from
+  the state of tpz_rmd_score into the position registers of the rough
+  predictor. The failing paths from the loop's inverse short transform into
+  the lane predictors and tpz_tree_edge are fixed (+94 ps).
 
 Features not built yet:
 
@@ -249,9 +237,7 @@ Known weaknesses:
   tpz_tree came to 307,470 cells with its
   edge maps stubbed (`make synth-unit`), twice an older figure, for a reason
   not yet looked into.
-- The transposers in regfile macros came to 16,500 cells each, the lane
-  predictor to 200,375 cells and the four passes to 130,853 to 150,172 cells
-  each (`make synth`).
+- tpz_rdo is 3,164,563 of the design's 4,123,147 cells (`make synth`).
 - `.ci/run` has not been run on 2 cores. Its first phase is bound by the
   top-level list with coverage counters, whose tests add up to 4,463 s
   (`.ci/run` on 8 cores), about 37 minutes when spread over 2 cores. Its
@@ -296,7 +282,7 @@ Known weaknesses:
   top-level tests. The longest path from a lane's ready into tpz_tree now
   runs through the pool's data select and substitution into the lane
   register.
-- The stitched timing run of `make synth` needs 10.9 GB, above the 8 GB cap
+- The stitched timing run of `make synth` needs 10.8 GB, above the 8 GB cap
   of a block, under a cap of its own of 12 GB.
 - The original cache keeps two whole CTUs in 12 RAMs (184,320 bits), more
   than the architecture's two 32x32 quadrants plus chroma, because a CTU

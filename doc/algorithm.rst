@@ -7,11 +7,12 @@ Terms follow the HEVC specification (ITU-T H.265), which is cited by clause.
 Where a rule is the standard's, only the clause is named.
 
 The search has two stages. The rough search scores candidate luma modes of
-every PU on original samples and keeps the best few. The encoder then codes
+every PU on original samples, keeps the best few and, from the same costs,
+may narrow the split decision of each CU. The encoder then codes
 those candidates with real transforms and reconstruction, chooses between them
 and between the CU, PU and transform splits by rate-distortion cost, and emits
-the winner. The preprocessing result and the fast decisions are not used yet,
-so the search covers the whole depth range that the picture's limits allow.
+the winner. The preprocessing result, the early RDO skip and the RQT early
+termination are not used yet.
 
 Samples
 -------
@@ -283,6 +284,8 @@ Setting             Meaning
                     depths 0 and 4 and 1 to 3 otherwise
 ``GUARD_SPLIT``     limit against which a transform split is admitted
 ``GUARD_FALLBACK``  limit against which the full search of a CU is admitted
+``ROUGH_SPLIT``     rough costs narrow the split decision of a CU
+``SPLIT_MARGIN``    margin of that choice in sixteenths, 0 to 15
 ==================  =========================================================
 
 Which CUs are coded
@@ -330,6 +333,40 @@ they lie in the current CTU, were searched, and come earlier in z-scan order.
 
 For 64x64 and 32x32 PUs the SATD sums only the 8x8 blocks whose column and row
 indices within the PU have an even sum.
+
+Rough split choice
+~~~~~~~~~~~~~~~~~~
+
+When ``ROUGH_SPLIT`` is set, the rough costs of a CTU narrow the split
+decision of its CUs before the encoder starts on it. This keeps the guard's
+budget for the side of a split that the rough search expects to win, where
+otherwise the first CUs of the walk would spend it on both sides.
+
+Let ``B`` of a searched PU be the ``Jrmd`` of its first candidate, doubled
+for 64x64 and 32x32 PUs because their SATD covers half of their 8x8 blocks.
+The rough tree cost ``T`` of a reached inside CU is
+
+* ``B`` of its 2Nx2N PU when it has a 2Nx2N hypothesis and explores no split;
+* the sum of ``B`` over its four 4x4 PUs for an 8x8 CU with an NxN hypothesis
+  alone, and the smaller of that sum and ``B`` of its 2Nx2N PU with both;
+* otherwise the smaller of ``B`` of its 2Nx2N PU, where it has that
+  hypothesis, and the sum of ``T`` over its four children.
+
+A *narrowed* CU is an inside CU of depth ``d < 3`` that has a 2Nx2N
+hypothesis and explores its split. With ``own`` its ``B``, ``kids`` the sum
+of ``T`` over its children and ``m = SPLIT_MARGIN``, it keeps
+
+* its unsplit hypothesis alone (it explores no split) when
+  ``16 * kids > (16 + m) * own``;
+* its split alone (its unsplit hypothesis is not coded) when
+  ``16 * own > (16 + m) * kids``;
+* both otherwise.
+
+The choice uses only rough costs, so it is fixed for the whole CTU and does
+not depend on the guard or on any other encoder decision. 8x8 CUs are never
+narrowed. For example, with ``m = 2`` a 32x32 CU with ``own = 900`` keeps
+both sides for ``kids`` from 800 to 1,012, keeps its split alone below 800
+and its unsplit hypothesis alone above 1,012.
 
 Early RDO skip
 ~~~~~~~~~~~~~~
@@ -383,7 +420,8 @@ A CU is decided in this order.
    component, the derived mode taken from PU 0. ``PART_NXN`` is charged once.
    At 8x8 the 2Nx2N hypothesis wins a tie with NxN.
 5. **Split.** The four children are decided in z-scan order, each by these
-   same steps. The unsplit hypothesis wins a tie with the split.
+   same steps. The unsplit hypothesis wins a tie with the split. A CU that the
+   rough split choice narrowed to one side codes that side alone.
 
 The true MPMs follow the MPM section with the modes decided so far: outside the
 CU those are final, and inside it they are the hypothesis's own.
@@ -467,8 +505,8 @@ reserve of everything the CTU still has to code after the CU, together with
 the decisions of its ancestors that are still open. For the 64x64 CU the rest
 is zero. For child ``i`` of a CU ``X``, the rest is the reserves of the
 children after it (those not wholly outside the picture), plus ``H`` in the
-chain part when ``X`` has a hypothesis and explores its split, plus the rest
-of ``X``.
+chain part when ``X`` codes an unsplit hypothesis and explores its split, plus
+the rest of ``X``.
 
 Admission
 ^^^^^^^^^
@@ -493,6 +531,15 @@ On entering a coded CU the walk decides in this order.
    specification's other conditions for the split hold (Encoder decisions,
    step 2).
 
+A CU that the rough split choice narrowed to its unsplit hypothesis is walked
+as a CU that explores no split. One narrowed to its split has no unsplit
+hypothesis to code, so its full search is its split alone, costed at ``Rc``
+and ``Rv`` below and tried against ``GUARD_FALLBACK`` in step 2. If it is
+admitted, the CU adds nothing and walks its children with its split flag
+coded as 1, as in step 1. If not, it takes the fallback of step 2, which
+codes its 2Nx2N hypothesis. Narrowing changes no reserve, because the fallback
+walk still codes such a CU by its fallback.
+
 The cost of a full search includes the children's reserves when the CU
 explores its split. Let ``U`` and ``V`` be the unsplit chain and beats for the
 chosen ``t``, and ``Rc`` and ``Rv`` the sums of the chain and beat reserves of
@@ -501,8 +548,8 @@ the children not wholly outside the picture. A CU that explores no split costs
 chain ``max(U, Rc) + H`` when it runs beside its children and
 ``U + Rc + H`` when it does not.
 
-A CU *runs beside its children* when it has a hypothesis, explores its split,
-and no CU that contains it runs beside its own children. Its unsplit
+A CU *runs beside its children* when it codes an unsplit hypothesis, explores
+its split, and no CU that contains it runs beside its own children. Its unsplit
 hypotheses then run in one evaluation context while its children are walked in
 the other. With a depth range of two adjacent depths this is every CU that
 explores a split, and in wider ranges the deeper levels run one after another
@@ -514,8 +561,9 @@ Counting
 The counts grow as the walk admits work, in pre-order.
 
 * A fallback CU adds its fallback chain to ``N`` and beats to ``M``.
-* A CU whose full search is admitted adds ``V`` to ``M``. One that explores no
-  split adds ``U`` to ``N``. One that explores its split and does not run
+* A CU whose full search is admitted adds ``V`` to ``M``, except a CU narrowed
+  to its split, which adds nothing. One that explores no split adds ``U`` to
+  ``N``. One that explores its split and does not run
   beside its children adds ``U`` to ``N`` on entry and ``H`` after its last
   child. One that runs beside its children records ``P = N + U`` on entry,
   lets its children add to ``N``, and after its last child sets ``N`` to

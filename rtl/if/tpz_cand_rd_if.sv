@@ -6,8 +6,10 @@ interface tpz_cand_rd_if;
   logic half;
   logic [PuIdxW-1:0] pu;
   cand_t rdata;
+  // Rough split choice of the CU whose 2Nx2N PU is read, with rdata; NarrowNone below depth 2
+  narrow_e narrow;
   logic release_valid;
 
-  modport reader(output en, output half, output pu, output release_valid, input rdata);
-  modport store(input en, input half, input pu, input release_valid, output rdata);
+  modport reader(output en, output half, output pu, output release_valid, input rdata, input narrow);
+  modport store(input en, input half, input pu, input release_valid, output rdata, output narrow);
 endinterface

@@ -78,6 +78,7 @@ package tpz_pkg;
   localparam int unsigned RmdCapW = 4;
   localparam int unsigned RdoCountW = 2;
   localparam int unsigned GuardW = 16;
+  localparam int unsigned SplitMarginW = 4;
 
   // Lowest legal GUARD_FALLBACK: 64 fallbacks of an 8x8 CU and the loop exit,
   // 34 each for 2Nx2N and 48 for NxN alone
@@ -170,6 +171,8 @@ package tpz_pkg;
     logic [DepthW-1:0] depth_max;
     logic tu_split;
     logic strong_smooth;
+    logic rough_split;
+    logic [SplitMarginW-1:0] split_margin;
     logic [NumDepths-1:0][RmdCapW-1:0] rmd_cap;
     logic [NumDepths-1:0][RdoCountW-1:0] rdo_count;
     logic [GuardW-1:0] guard_split;
@@ -202,6 +205,13 @@ package tpz_pkg;
     logic [15:0][1:0] tu_depth_max;
     logic [4:0][1:0][ModeW-1:0] seed;
   } pre_res_t;
+
+  // Rough split choice of a CU of depth 0 to 2, from the rough costs of its CTU
+  typedef enum logic [1:0] {
+    NarrowNone    = 2'd0,
+    NarrowUnsplit = 2'd1,
+    NarrowSplit   = 2'd2
+  } narrow_e;
 
   // Candidate store entry of one PU
   typedef struct packed {

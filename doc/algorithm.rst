@@ -340,13 +340,17 @@ Rough split choice
 When ``ROUGH_SPLIT`` is set, the rough costs of a CTU narrow the split
 decision of its CUs before the encoder starts on it. This keeps the guard's
 budget for the side of a split that the rough search expects to win, where
-otherwise the first CUs of the walk would spend it on both sides.
+otherwise the first CUs of the walk would spend it on both sides and leave
+the rest of a detailed CTU to the fallback. Neither reference document has
+this step. The thesis fixes the depth range of a CTU in preprocessing, which
+the choice narrows further per CU.
 
 Let ``B`` of a searched PU be the ``Jrmd`` of its first candidate, doubled
 for 64x64 and 32x32 PUs because their SATD covers half of their 8x8 blocks.
 The rough tree cost ``T`` of a reached inside CU is
 
-* ``B`` of its 2Nx2N PU when it has a 2Nx2N hypothesis and explores no split;
+* ``B`` of its 2Nx2N PU when it has a 2Nx2N hypothesis alone and explores no
+  split;
 * the sum of ``B`` over its four 4x4 PUs for an 8x8 CU with an NxN hypothesis
   alone, and the smaller of that sum and ``B`` of its 2Nx2N PU with both;
 * otherwise the smaller of ``B`` of its 2Nx2N PU, where it has that
@@ -362,8 +366,10 @@ of ``T`` over its children and ``m = SPLIT_MARGIN``, it keeps
   ``16 * own > (16 + m) * kids``;
 * both otherwise.
 
-The choice uses only rough costs, so it is fixed for the whole CTU and does
-not depend on the guard or on any other encoder decision. 8x8 CUs are never
+The rough search and ``T`` take the CUs reached and their hypotheses as
+given under Which CUs are coded, before any narrowing. The choice uses only
+rough costs, so it is fixed for the whole CTU and does not depend on the guard
+or on any other encoder decision. 8x8 CUs are never
 narrowed. For example, with ``m = 2`` a 32x32 CU with ``own = 900`` keeps
 both sides for ``kids`` from 800 to 1,012, keeps its split alone below 800
 and its unsplit hypothesis alone above 1,012.
@@ -421,7 +427,8 @@ A CU is decided in this order.
    At 8x8 the 2Nx2N hypothesis wins a tie with NxN.
 5. **Split.** The four children are decided in z-scan order, each by these
    same steps. The unsplit hypothesis wins a tie with the split. A CU that the
-   rough split choice narrowed to one side codes that side alone.
+   rough split choice narrowed to one side codes that side alone, unless the
+   guard gives it the fallback.
 
 The true MPMs follow the MPM section with the modes decided so far: outside the
 CU those are final, and inside it they are the hypothesis's own.
@@ -520,40 +527,41 @@ On entering a coded CU the walk decides in this order.
 
 1. A CU without a hypothesis (forced by ``DEPTH_MIN`` or the picture edge)
    adds nothing and walks its children.
-2. A CU with a hypothesis tries its *full search*, costed with ``t = 0``,
-   against ``GUARD_FALLBACK``. If it is not admitted, the CU takes the
-   fallback: it codes its 2Nx2N hypothesis where it has one, and its NxN
+2. A CU that the rough split choice narrowed to its split codes no unsplit
+   hypothesis. It tries its split alone, costed at ``Rc`` and ``Rv`` below,
+   against ``GUARD_FALLBACK``. If it is admitted, it adds nothing to ``N`` or
+   ``M``, sets no flag and walks its children with its split flag coded as 1,
+   as in step 1. If not, it takes the fallback of step 3.
+3. Any other CU with a hypothesis tries its *full search*, costed with
+   ``t = 0``, against ``GUARD_FALLBACK``. If it is not admitted, the CU takes
+   the fallback: it codes its 2Nx2N hypothesis where it has one, and its NxN
    hypothesis otherwise, with the first candidate of its store entry for luma
    and for each PU, no transform split, and chroma index 4 alone. It explores
-   no split, and ``N`` and ``M`` grow by its fallback chain and beats.
-3. A CU whose full search is admitted tries its transform split, costed with
+   no split, and ``N`` and ``M`` grow by its fallback chain and beats. A CU
+   narrowed to its unsplit hypothesis counts here as a CU that explores no
+   split.
+4. A CU whose full search is admitted tries its transform split, costed with
    ``t = 1``, against ``GUARD_SPLIT``, when ``TU_SPLIT`` is set and the
    specification's other conditions for the split hold (Encoder decisions,
    step 2).
 
-A CU that the rough split choice narrowed to its unsplit hypothesis is walked
-as a CU that explores no split. One narrowed to its split has no unsplit
-hypothesis to code, so its full search is its split alone, costed at ``Rc``
-and ``Rv`` below and tried against ``GUARD_FALLBACK`` in step 2. If it is
-admitted, the CU adds nothing and walks its children with its split flag
-coded as 1, as in step 1. If not, it takes the fallback of step 2, which
-codes its 2Nx2N hypothesis. Narrowing changes no reserve, because the fallback
-walk still codes such a CU by its fallback.
+Narrowing changes no reserve, because the fallback walk still codes a
+narrowed CU by its fallback.
 
 The cost of a full search includes the children's reserves when the CU
 explores its split. Let ``U`` and ``V`` be the unsplit chain and beats for the
 chosen ``t``, and ``Rc`` and ``Rv`` the sums of the chain and beat reserves of
 the children not wholly outside the picture. A CU that explores no split costs
-``U`` and ``V``. A CU that explores its split costs ``V + Rv`` in beats, and in
-chain ``max(U, Rc) + H`` when it runs beside its children and
-``U + Rc + H`` when it does not.
+``U`` and ``V``. A CU that codes an unsplit hypothesis and explores its split
+costs ``V + Rv`` in beats, and in chain ``max(U, Rc) + H`` when it runs beside
+its children and ``U + Rc + H`` when it does not.
 
 A CU *runs beside its children* when it codes an unsplit hypothesis, explores
 its split, and no CU that contains it runs beside its own children. Its unsplit
 hypotheses then run in one evaluation context while its children are walked in
 the other. With a depth range of two adjacent depths this is every CU that
-explores a split, and in wider ranges the deeper levels run one after another
-in the child context.
+codes an unsplit hypothesis and explores its split, and in wider ranges the
+deeper levels run one after another in the child context.
 
 Counting
 ^^^^^^^^
@@ -561,11 +569,11 @@ Counting
 The counts grow as the walk admits work, in pre-order.
 
 * A fallback CU adds its fallback chain to ``N`` and beats to ``M``.
-* A CU whose full search is admitted adds ``V`` to ``M``, except a CU narrowed
-  to its split, which adds nothing. One that explores no split adds ``U`` to
-  ``N``. One that explores its split and does not run
-  beside its children adds ``U`` to ``N`` on entry and ``H`` after its last
-  child. One that runs beside its children records ``P = N + U`` on entry,
+* A CU narrowed to its split and admitted in step 2 adds nothing.
+* A CU whose full search is admitted in step 3 adds ``V`` to ``M``. One that
+  explores no split adds ``U`` to ``N``. One that explores its split and does
+  not run beside its children adds ``U`` to ``N`` on entry and ``H`` after its
+  last child. One that runs beside its children records ``P = N + U`` on entry,
   lets its children add to ``N``, and after its last child sets ``N`` to
   ``max(N, P) + H``.
 

@@ -6,7 +6,7 @@ interface tpz_cand_rd_if;
   logic half;
   logic [PuIdxW-1:0] pu;
   cand_t rdata;
-  // Rough split choice of the CU whose 2Nx2N PU is read, with rdata; NarrowNone below depth 2
+  // Rough split choice of the CU whose 2Nx2N PU is read, with rdata; NarrowNone from depth 3 on
   narrow_e narrow;
   logic release_valid;
 

@@ -154,7 +154,7 @@ build.
 | RDO lane issue interval, 4x4 / 8x8 / 16x16 / 32x32 | 1 / 4 / 16 / 64 cycles | `make test-rdo` |
 | tpz_rmd cycles per CTU with every list at 10, depths {0,1} / {1,2} / {2,3} / {3,4} / 0 to 4 | 2,628 / 2,618 / 2,623 / 2,890 / 6,763 at most | `make test-rmd` (depth_*) |
 | Fetch period per CTU at 200-cycle latency, 1280x128 with packed strides and the luma base on a 4 KB boundary (chroma 64 bytes past one, Cr 128 bytes in 8-bit planar), P010 / 8-bit planar | 1,286 / 1,603 (budget 1,296 / 1,664) | `make test-fetch` (budget_p010, budget_planar8) |
-| The same over other legal layouts (bases and strides on 64-byte multiples), worst rows of a sweep of 3,780 runs over 14 sizes, P010 / 8-bit planar | 1,337 / 1,631 at 1280x128, 1,360 / 1,648 at most over widths of an even number of CTUs (1920x128 / 4096x64), 1,405 / 1,717 at 1216x128 and 2,618 / 3,248 at 64x512. The 8-bit budget holds on every swept layout of an even number of CTUs, and the P010 budget there where the luma base and stride are multiples of 256 bytes and the picture is at most 1,352 wide | `make perf` (layout_*, the worst rows of the sweep) |
+| The same over the layouts of a sweep of 3,780 runs over 14 sizes: strides on 64-byte multiples, the luma base 0 to 384 bytes past a 4 KB boundary in steps of 64, Cb 64 and Cr 128 bytes further past one; worst rows, P010 / 8-bit planar | 1,337 / 1,631 at 1280x128, 1,360 / 1,648 at most over the swept widths of an even number of CTUs (1920x128 / 4096x64), 1,405 / 1,717 at 1216x128 and 2,618 / 3,248 at 64x512. On these layouts the 8-bit budget holds for every width of an even number of CTUs, and the P010 budget where the luma base and stride are also multiples of 256 bytes and the picture is at most 1,352 wide. Other bases take longer (see Known issues) | `make perf` (layout_*, the worst rows of the sweep) |
 | Whole design at 2,600 ps, slow corner, setup only, before placement with paths from `rst_n` cut (the reset net is not buffered yet), on the constraints before their clock uncertainty, transition, driving cell and load were added, 35 of 35 blocks synthesized (cells, flops, macros, area, worst slack) | 4,123,147 cells, 226,625 flops, 522 macros, 608,917 um2, -27.7 ps; table per unit in `doc/verification.rst` | `make synth` (steps `synth-elab`, `synth-blocks`, `synth-time`) |
 | Place and route of tpz_out (11,460 cells), stock OpenROAD flow to detailed route, extracted parasitics, setup and hold at the slow (WC) and fast (BC) corners with `rst_n` timed | every net routed, no router DRC violation, setup +897.2 / +1,352.1 ps and hold +70.7 / +31.5 ps at WC / BC | `make pnr` |
 | Place and route of tpz_ctl (53,504 cells after global route) | fails: detailed route runs out of memory at 11.8 GB under the 12 GB cap; after global route, setup -1.7 ps at `prdata[23]` and hold +31.1 ps | `make pnr` |
@@ -211,12 +211,21 @@ Targets not met:
   fractal ({3,4} in both), and {3,4} gives 1.24 on noise (`make
   quality-tool` with `depth=`). Target 3 and a count within 2,600 therefore
   do not hold together with this search and schedule.
-- The P010 fetch budget of 1,296 cycles per CTU holds only for some layouts.
-  Over other legal bases and strides a picture of an even number of CTUs
-  takes up to 1,360, and pictures of an odd number of CTUs take longer, up
-  to 2,618 at 64 wide in P010 and 3,248 in 8-bit planar (`make perf`,
-  layout_*). The 8-bit planar budget of 1,664 holds on every swept layout of
-  an even number of CTUs.
+- The fetch budgets of 1,296 cycles per CTU in P010 and 1,664 in 8-bit
+  planar hold only for some layouts. The layout sweep of `make perf`
+  (layout_*) keeps the luma base within 384 bytes past a 4 KB boundary, and
+  there a picture of an even number of CTUs takes up to 1,360 in P010 and
+  1,648 in 8-bit planar, and one of an odd number of CTUs up to 2,618 and
+  3,248 at 64 wide. Bases further from a 4 KB boundary take longer, because
+  every row segment that a 4 KB boundary splits costs one more burst, and in
+  the worst case a boundary falls inside every row segment of a CTU pair. A
+  256x64 picture read at a 200-cycle latency, measured over its second CTU
+  pair outside the make targets, takes 1,472 cycles per CTU in P010 with the
+  luma base 1,152 and the chroma base 3,200 bytes past a 4 KB boundary and
+  packed strides of 512 (108 bursts per CTU pair against 96), and 1,736 in
+  8-bit planar with the luma, Cb and Cr bases 3,648, 3,008 and 1,600 bytes
+  past one and strides of 256 and 640 (132 bursts against 128). No bound
+  over every legal layout has been measured.
 - `make pnr` fails. tpz_ctl, the second of the two units under 40,000
   cells, does not finish its detailed route within 12 GB, and its global
   route already misses setup by 1.7 ps at `prdata[23]`. Only tpz_out passes

@@ -140,13 +140,18 @@ Outcome PictureEncoder::decide_cu(int x, int y, int depth, const NominalCost& re
   const int half = size / 2;
   const bool has_2nx2n = shape_of_cu.has_2nx2n;
   const bool has_nxn = shape_of_cu.has_nxn;
-  const bool has_unsplit = has_2nx2n || has_nxn;
+  const bool has_hypothesis = has_2nx2n || has_nxn;
   const bool flag_coded = shape_of_cu.inside && log2_size > 3;
+
+  // Rough split choice
+  const Narrow narrow = depth < 3 ? rough_.narrow[pu_index(depth, x % kCtuSize, y % kCtuSize)] : kNarrowNone;
+  const bool split_alone = narrow == kNarrowSplit;
+  const bool may_split = shape_of_cu.explores_split && narrow != kNarrowUnsplit;
 
   // Children's reserves
   std::array<NominalCost, 4> child_reserve{};
   NominalCost children;
-  if (shape_of_cu.explores_split) {
+  if (may_split) {
     for (int k = 0; k < 4; ++k) {
       child_reserve[k] = reserve(x + half * (k & 1), y + half * (k >> 1), depth + 1);
       children += child_reserve[k];
@@ -154,25 +159,27 @@ Outcome PictureEncoder::decide_cu(int x, int y, int depth, const NominalCost& re
   }
 
   // Admission of the full search, then of the transform split
-  const bool beside = has_unsplit && shape_of_cu.explores_split && !beside_above;
+  const bool beside = has_hypothesis && !split_alone && may_split && !beside_above;
   auto unsplit_of = [&](bool split) { return has_nxn ? nxn_unsplit_cost(has_2nx2n) : unsplit_cost(log2_size, split); };
   auto full_search = [&](bool split) {
+    if (split_alone) return children;
     const NominalCost unsplit = unsplit_of(split);
-    if (!shape_of_cu.explores_split) return unsplit;
+    if (!may_split) return unsplit;
     const uint32_t chain = beside ? std::max(unsplit.chain, children.chain) + kDecisionCycles
                                   : unsplit.chain + children.chain + kDecisionCycles;
     return NominalCost{chain, unsplit.beats + children.beats};
   };
   bool fallback = false;
   bool try_split = false;
-  if (has_unsplit) {
+  if (has_hypothesis) {
     fallback = !admitted(full_search(false), rest, cfg_.guard_fallback);
-    const bool split_wanted = !fallback && cfg_.tu_split && has_2nx2n && !has_nxn;
+    const bool split_wanted = !fallback && !split_alone && cfg_.tu_split && has_2nx2n && !has_nxn;
     try_split = split_wanted && admitted(full_search(true), rest, cfg_.guard_split);
     guard_split_reached_ = guard_split_reached_ || (split_wanted && !try_split);
     guard_fallback_reached_ = guard_fallback_reached_ || fallback;
   }
-  const bool explores_split = shape_of_cu.explores_split && !fallback;
+  const bool explores_split = may_split && !fallback;
+  const bool has_unsplit = has_hypothesis && (fallback || !split_alone);
 
   // Counting on entry; a CU beside its children adds its chain after them
   uint32_t beside_end = 0;
@@ -187,12 +194,12 @@ Outcome PictureEncoder::decide_cu(int x, int y, int depth, const NominalCost& re
       count_.chain += unsplit.chain;
     }
   }
-  const RoughPu* pu = has_2nx2n ? &rough_pu(depth, x, y) : nullptr;
 
   // Unsplit
   CodingUnit unsplit;
-  if (has_2nx2n) {
-    const std::vector<int> modes(pu->modes.begin(), pu->modes.begin() + (fallback ? 1 : pu->count));
+  if (has_unsplit && has_2nx2n) {
+    const RoughPu& pu = rough_pu(depth, x, y);
+    const std::vector<int> modes(pu.modes.begin(), pu.modes.begin() + (fallback ? 1 : pu.count));
     unsplit = code_2nx2n(x, y, log2_size, modes, try_split ? 1 : 0, 0, fallback);
   }
   if (has_nxn && !(fallback && has_2nx2n)) {
@@ -254,6 +261,7 @@ void check_config(const PicConfig& cfg, int tag) {
       cfg.guard_fallback > 65535) {
     throw std::invalid_argument("guard limits that PUSH refuses");
   }
+  if (cfg.split_margin < 0 || cfg.split_margin > 15) throw std::invalid_argument("split margin out of range");
 }
 
 }  // namespace

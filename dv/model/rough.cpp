@@ -1,5 +1,6 @@
 // Open-loop rough search on original luma samples
 #include <algorithm>
+#include <cstdint>
 #include <cstdlib>
 #include <stdexcept>
 
@@ -81,7 +82,16 @@ class CtuSearch {
   RoughCtu run();
 
  private:
+  struct CuShape {
+    bool coded = false;
+    bool inside = false;
+    bool has_2nx2n = false;
+    bool has_nxn = false;
+    bool explores_split = false;
+  };
+  CuShape shape(int x, int y, int depth) const;
   void mark_reached(int x, int y, int depth);
+  uint64_t tree_cost(int x, int y, int depth);
   void search_pu(RoughPu& pu);
   std::vector<int> candidate_list(const RoughPu& pu) const;
   int mpm_neighbour(int depth, int x, int y) const;
@@ -127,23 +137,63 @@ RoughCtu CtuSearch::run() {
       if (result_.pus[index].searched) search_pu(result_.pus[index]);
     }
   }
+  if (cfg_.rough_split) tree_cost(0, 0, 0);
   return result_;
+}
+
+CtuSearch::CuShape CtuSearch::shape(int x, int y, int depth) const {
+  CuShape cu;
+  const int size = kCtuSize >> depth;
+  cu.coded = origin_x_ + x < width_ && origin_y_ + y < height_;
+  if (!cu.coded) return cu;
+  cu.inside = origin_x_ + x + size <= width_ && origin_y_ + y + size <= height_;
+  cu.has_2nx2n = cu.inside && depth >= cfg_.depth_min;
+  cu.has_nxn = cu.inside && depth == 3 && cfg_.depth_max == 4;
+  cu.explores_split = !cu.inside || (depth < 3 && depth < cfg_.depth_max);
+  return cu;
 }
 
 // Marks the PUs that are searched, walking the CUs the encoder can reach
 void CtuSearch::mark_reached(int x, int y, int depth) {
-  const int size = kCtuSize >> depth;
-  if (origin_x_ + x >= width_ || origin_y_ + y >= height_) return;
-  const bool inside = origin_x_ + x + size <= width_ && origin_y_ + y + size <= height_;
-  if (inside && depth >= cfg_.depth_min) result_.pus[pu_index(depth, x, y)].searched = true;
-  if (inside && depth == 3 && cfg_.depth_max == 4) {
+  const CuShape cu = shape(x, y, depth);
+  if (!cu.coded) return;
+  if (cu.has_2nx2n) result_.pus[pu_index(depth, x, y)].searched = true;
+  if (cu.has_nxn) {
     for (int k = 0; k < 4; ++k) result_.pus[pu_index(4, x + 4 * (k & 1), y + 4 * (k >> 1))].searched = true;
   }
-
-  const bool explores_split = !inside || (depth < 3 && depth < cfg_.depth_max);
-  if (!explores_split) return;
-  const int half = size / 2;
+  if (!cu.explores_split) return;
+  const int half = (kCtuSize >> depth) / 2;
   for (int k = 0; k < 4; ++k) mark_reached(x + half * (k & 1), y + half * (k >> 1), depth + 1);
+}
+
+// Rough tree cost T of a reached CU, narrowing every inside CU with both sides on the way. The value
+// returned for a CU that crosses the picture edge is never used.
+uint64_t CtuSearch::tree_cost(int x, int y, int depth) {
+  const CuShape cu = shape(x, y, depth);
+  if (!cu.coded) return 0;
+  const uint64_t own = cu.has_2nx2n ? result_.pus[pu_index(depth, x, y)].best_cost : UINT64_MAX;
+
+  if (cu.has_nxn) {
+    uint64_t parts = 0;
+    for (int k = 0; k < 4; ++k) parts += result_.pus[pu_index(4, x + 4 * (k & 1), y + 4 * (k >> 1))].best_cost;
+    return std::min(own, parts);
+  }
+  if (!cu.explores_split) return own;
+
+  uint64_t kids = 0;
+  const int half = (kCtuSize >> depth) / 2;
+  for (int k = 0; k < 4; ++k) kids += tree_cost(x + half * (k & 1), y + half * (k >> 1), depth + 1);
+  if (!cu.has_2nx2n) return kids;
+
+  // One side alone outside the margin
+  const uint64_t margin = 16 + uint64_t(cfg_.split_margin);
+  Narrow& narrow = result_.narrow[pu_index(depth, x, y)];
+  if (16 * kids > margin * own) {
+    narrow = kNarrowUnsplit;
+  } else if (16 * own > margin * kids) {
+    narrow = kNarrowSplit;
+  }
+  return std::min(own, kids);
 }
 
 std::vector<int> CtuSearch::candidate_list(const RoughPu& pu) const {
@@ -245,6 +295,7 @@ void CtuSearch::search_pu(RoughPu& pu) {
   for (int k = 0; k < pu.count; ++k) pu.modes[k] = pu.ranked[k].mode;
   pu.best_count = std::min(2, int(pu.ranked.size()));
   for (int k = 0; k < pu.best_count; ++k) pu.best[k] = pu.ranked[k].mode;
+  pu.best_cost = pu.ranked.front().cost << (pu.size >= 32 ? 1 : 0);
 }
 
 }  // namespace

@@ -28,6 +28,8 @@ struct PicConfig {
   std::array<int, 5> rdo_count = {2, 3, 3, 3, 2};
   uint32_t guard_split = 2600;
   uint32_t guard_fallback = 2600;
+  bool rough_split = true;
+  int split_margin = 2;  // sixteenths
 };
 
 struct Tables {

@@ -19,6 +19,9 @@ constexpr int kMaxRdoCount = 3;
 // Index of the PU at depth d whose top-left luma sample is (x, y) in the CTU
 int pu_index(int depth, int x, int y);
 
+// Rough split choice of a CU of depth 0 to 2
+enum Narrow : uint8_t { kNarrowNone = 0, kNarrowUnsplit = 1, kNarrowSplit = 2 };
+
 struct RoughCandidate {
   int mode;
   uint64_t cost;  // Jrmd
@@ -39,6 +42,9 @@ struct RoughPu {
   int best_count = 0;
   std::array<int, 2> best{};
 
+  // B, the first candidate's Jrmd, doubled for 64x64 and 32x32 PUs
+  uint64_t best_cost = 0;
+
   // Whole list after sorting, for debugging a mismatch
   std::vector<RoughCandidate> ranked;
 };
@@ -47,6 +53,9 @@ struct RoughCtu {
   int ctu_x = 0;
   int ctu_y = 0;
   std::array<RoughPu, kNumPus> pus;
+
+  // Split choice by the index of the CU's 2Nx2N PU, kNarrowNone when ROUGH_SPLIT is clear
+  std::array<Narrow, kPuIndexBase[3]> narrow{};
 };
 
 // Rough list of one PU, at most cap distinct modes. parent_best holds the parent's best and second-best

@@ -812,7 +812,8 @@ struct NominalCase {
 };
 
 // Counts depend on the CU structure alone, so mid-grey pictures serve. Worked by hand from the cost tables,
-// with the rest of every CU the reserves after it plus H for each open decision above it.
+// with the rest of every CU the reserves after it plus H for each open decision above it. The rough split
+// choice is off because it would narrow every CU of these flat pictures to its unsplit hypothesis.
 void test_nominal_count() {
   const NominalCase cases[] = {
       // The specification's example: CUs 0 to 29 at 48 and 54, the other 34 fallbacks at 34 and 6
@@ -851,6 +852,7 @@ void test_nominal_count() {
     cfg.depth_max = test.depth_max;
     cfg.guard_split = test.guard_split;
     cfg.guard_fallback = test.guard_fallback;
+    cfg.rough_split = false;
     const Encoded encoded = encode_and_decode(cfg, {test.width, 64, false, true}, pattern_values(kFlatMid, 0));
     const CtuPackets& ctu = encoded.ctus[size_t(test.ctu)];
     const uint32_t nominal = std::max(test.chain, (test.beats + 1) / 2);

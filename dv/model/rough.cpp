@@ -185,14 +185,7 @@ uint64_t CtuSearch::tree_cost(int x, int y, int depth) {
   for (int k = 0; k < 4; ++k) kids += tree_cost(x + half * (k & 1), y + half * (k >> 1), depth + 1);
   if (!cu.has_2nx2n) return kids;
 
-  // One side alone outside the margin
-  const uint64_t margin = 16 + uint64_t(cfg_.split_margin);
-  Narrow& narrow = result_.narrow[pu_index(depth, x, y)];
-  if (16 * kids > margin * own) {
-    narrow = kNarrowUnsplit;
-  } else if (16 * own > margin * kids) {
-    narrow = kNarrowSplit;
-  }
+  result_.narrow[pu_index(depth, x, y)] = rough_split_choice(own, kids, cfg_.split_margin);
   return std::min(own, kids);
 }
 
@@ -323,6 +316,13 @@ std::vector<int> rough_list(int cap, const std::vector<int>& parent_best, const 
   }
   for (int mode : kSeedModes) add(mode);
   return list;
+}
+
+Narrow rough_split_choice(uint64_t own, uint64_t kids, int margin) {
+  const uint64_t scaled = 16 + uint64_t(margin);
+  if (16 * kids > scaled * own) return kNarrowUnsplit;
+  if (16 * own > scaled * kids) return kNarrowSplit;
+  return kNarrowNone;
 }
 
 int pu_index(int depth, int x, int y) {

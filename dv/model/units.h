@@ -63,6 +63,10 @@ struct RoughCtu {
 // counted neighbouring PUs in the order left, above, above-left, above-right, below-left.
 std::vector<int> rough_list(int cap, const std::vector<int>& parent_best, const std::vector<int>& neighbours);
 
+// Side a CU keeps from B of its 2Nx2N PU (own) and the rough tree costs of its children (kids), with the
+// margin in sixteenths
+Narrow rough_split_choice(uint64_t own, uint64_t kids, int margin);
+
 // Rough search of one CTU on the picture's converted luma plane (samples of cfg's bit depth).
 // left is the result of the CTU to the left in the same row, or nullptr in column 0. Its best
 // modes feed the MPMs of the PUs on the CTU's left edge.

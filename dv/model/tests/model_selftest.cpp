@@ -649,12 +649,13 @@ Encoded encode_and_decode(PicConfig& cfg, const Layout& layout, const SampleValu
 
 void test_reset_settings() {
   const PicConfig cfg{};
-  const uint32_t search = 0x140;
+  const uint32_t search = 0x2540;
   const uint32_t rmd_cap = 0xAAAAA;
   const uint32_t rdo_count = 0x2FE;
   const uint32_t guard = 0x0A280A28;
   bool ok = cfg.depth_min == int(search & 7) && cfg.depth_max == int((search >> 4) & 7) &&
             cfg.tu_split == bool((search >> 8) & 1) && cfg.strong_smooth == bool((search >> 9) & 1) &&
+            cfg.rough_split == bool((search >> 10) & 1) && cfg.split_margin == int((search >> 12) & 15) &&
             cfg.guard_split == (guard & 0xFFFF) && cfg.guard_fallback == guard >> 16;
   for (int depth = 0; depth < 5; ++depth) {
     ok = ok && cfg.rmd_cap[depth] == int((rmd_cap >> (4 * depth)) & 15) &&
@@ -943,6 +944,326 @@ void test_guard_levels() {
   check(encoded.decoded, "decode path across the fallback");
 }
 
+// Rough split choice
+
+// The specification's example with m = 2 and own = 900, the bounds at m = 0 and 15, and costs past 32 bits
+void test_split_choice_bounds() {
+  struct Choice {
+    uint64_t own;
+    uint64_t kids;
+    int margin;
+    Narrow side;
+  };
+  const uint64_t large = uint64_t(1) << 40;
+  const Choice cases[] = {{900, 799, 2, kNarrowSplit},
+                          {900, 800, 2, kNarrowNone},
+                          {900, 1012, 2, kNarrowNone},
+                          {900, 1013, 2, kNarrowUnsplit},
+                          {100, 100, 0, kNarrowNone},
+                          {100, 101, 0, kNarrowUnsplit},
+                          {101, 100, 0, kNarrowSplit},
+                          {16, 31, 15, kNarrowNone},
+                          {16, 32, 15, kNarrowUnsplit},
+                          {31, 16, 15, kNarrowNone},
+                          {32, 16, 15, kNarrowSplit},
+                          {0, 0, 2, kNarrowNone},
+                          {0, 1, 2, kNarrowUnsplit},
+                          {1, 0, 2, kNarrowSplit},
+                          {8 * large, 9 * large, 2, kNarrowNone},
+                          {8 * large, 9 * large + 1, 2, kNarrowUnsplit},
+                          {9 * large + 1, 8 * large, 2, kNarrowSplit}};
+  for (const Choice& choice : cases) {
+    check(rough_split_choice(choice.own, choice.kids, choice.margin) == choice.side,
+          "split choice for own " + std::to_string(choice.own) + ", kids " + std::to_string(choice.kids) +
+              ", margin " + std::to_string(choice.margin));
+  }
+
+  bool refused_ok = true;
+  for (int margin : {-1, 0, 15, 16}) {
+    PicConfig cfg{};
+    cfg.qp = 32;
+    cfg.split_margin = margin;
+    bool refused = false;
+    try {
+      encode_and_decode(cfg, {64, 64, false, true}, pattern_values(kFlatMid, 0));
+    } catch (const std::invalid_argument&) {
+      refused = true;
+    }
+    refused_ok = refused_ok && refused == (margin < 0 || margin > 15);
+  }
+  check(refused_ok, "split margin 0 to 15 accepted, -1 and 16 refused");
+}
+
+// Flat 16x16 squares of 300 and 800 in a checkerboard
+int checker_value(int, int x, int y) { return (x / 16 + y / 16) & 1 ? 800 : 300; }
+
+// T and the choice folded again from B of every PU, one CTU
+struct TreeFold {
+  const PicConfig& cfg;
+  const RoughCtu& ctu;
+  std::array<Narrow, kPuIndexBase[3]> narrow{};
+
+  uint64_t tree(int x, int y, int depth) {
+    const int size = 64 >> depth;
+    const int left = 64 * ctu.ctu_x + x;
+    const int top = 64 * ctu.ctu_y + y;
+    if (left >= int(cfg.width) || top >= int(cfg.height)) return 0;
+    const bool inside = left + size <= int(cfg.width) && top + size <= int(cfg.height);
+    const bool split = !inside || (depth < 3 && (depth < cfg.depth_min || depth < cfg.depth_max));
+    uint64_t kids = 0;
+    if (split) {
+      for (int k = 0; k < 4; ++k) kids += tree(x + size / 2 * (k & 1), y + size / 2 * (k >> 1), depth + 1);
+    }
+    if (!inside) return 0;
+
+    const bool whole = depth >= cfg.depth_min;
+    const uint64_t own = whole ? ctu.pus[pu_index(depth, x, y)].best_cost : 0;
+    if (depth == 3 && cfg.depth_max == 4) {
+      uint64_t parts = 0;
+      for (int k = 0; k < 4; ++k) parts += ctu.pus[pu_index(4, x + 4 * (k & 1), y + 4 * (k >> 1))].best_cost;
+      return whole ? std::min(own, parts) : parts;
+    }
+    if (!split) return own;
+    if (!whole) return kids;
+
+    const uint64_t margin = 16 + uint64_t(cfg.split_margin);
+    Narrow& side = narrow[pu_index(depth, x, y)];
+    side = 16 * kids > margin * own ? kNarrowUnsplit : 16 * own > margin * kids ? kNarrowSplit : kNarrowNone;
+    return std::min(own, kids);
+  }
+};
+
+// Every depth range and three margins on content with picture edges, against the fold above. The choice
+// changes no rough list, and with ROUGH_SPLIT clear no CU is narrowed.
+void test_split_choice_fold() {
+  const Tables tables = Tables::defaults();
+  const SampleValue pictures[] = {pattern_values(kNoise, 5), pattern_values(kGradient, 0), checker_value};
+  bool costs_ok = true;
+  bool fold_ok = true;
+  bool off_ok = true;
+  bool both_sides_seen[3] = {false, false, false};
+  for (const SampleValue& value : pictures) {
+    for (int depth_min = 0; depth_min <= 4; ++depth_min) {
+      for (int depth_max = depth_min; depth_max <= 4; ++depth_max) {
+        for (int margin : {0, 2, 15}) {
+          PicConfig cfg{};
+          cfg.qp = 30;
+          cfg.depth_min = depth_min;
+          cfg.depth_max = depth_max;
+          cfg.split_margin = margin;
+          const Memory memory = build_memory({208, 112, false, true}, value, cfg);
+          const std::vector<RoughCtu> ctus = rough_search_picture(cfg, tables, memory.expected[kLuma]);
+          PicConfig off = cfg;
+          off.rough_split = false;
+          const std::vector<RoughCtu> plain = rough_search_picture(off, tables, memory.expected[kLuma]);
+          for (size_t index = 0; index < ctus.size(); ++index) {
+            const RoughCtu& ctu = ctus[index];
+            for (const RoughPu& pu : ctu.pus) {
+              const uint64_t expected = pu.searched ? pu.ranked.front().cost << (pu.size >= 32 ? 1 : 0) : 0;
+              costs_ok = costs_ok && pu.best_cost == expected;
+            }
+            TreeFold fold{cfg, ctu};
+            fold.tree(0, 0, 0);
+            fold_ok = fold_ok && fold.narrow == ctu.narrow;
+            for (Narrow side : ctu.narrow) both_sides_seen[side] = true;
+            for (Narrow side : plain[index].narrow) off_ok = off_ok && side == kNarrowNone;
+            for (int pu = 0; pu < kNumPus; ++pu) off_ok = off_ok && plain[index].pus[pu].modes == ctu.pus[pu].modes;
+          }
+        }
+      }
+    }
+  }
+  check(costs_ok, "B is the first Jrmd, doubled at 64x64 and 32x32");
+  check(fold_ok, "narrowing follows the rough tree costs");
+  check(both_sides_seen[kNarrowNone] && both_sides_seen[kNarrowUnsplit] && both_sides_seen[kNarrowSplit],
+        "every choice occurs in the fold test");
+  check(off_ok, "ROUGH_SPLIT clear narrows nothing and leaves the lists alone");
+}
+
+// Flat mid-grey at QP 27 and 10 bits: every PU's B is planar's mode cost of 25 (test_rough_flat_tie),
+// doubled to 50 at 64x64 and 32x32. An 8x8 CU folds to min(25, 4 * 25) = 25, so each 16x16 CU keeps its
+// unsplit hypothesis alone (16 * 100 > 18 * 25), as do the 32x32 CUs (16 * 100 > 18 * 50) and the 64x64
+// CU (16 * 200 > 18 * 50). The walk codes one 64x64 CU with the transform split at 1288 and 2304.
+void test_split_choice_flat() {
+  PicConfig cfg{};
+  cfg.qp = 27;
+  const Encoded encoded = encode_and_decode(cfg, {64, 64, false, true}, pattern_values(kFlatMid, 0));
+  const RoughCtu rough = rough_search_picture(cfg, Tables::defaults(), encoded.memory.expected[kLuma])[0];
+  bool costs_ok = true;
+  for (int index = 0; index < kNumPus; ++index) {
+    costs_ok = costs_ok && rough.pus[index].best_cost == (index < kPuIndexBase[2] ? 50u : 25u);
+  }
+  check(costs_ok, "B of flat PUs");
+  bool unsplit = true;
+  for (Narrow side : rough.narrow) unsplit = unsplit && side == kNarrowUnsplit;
+  check(unsplit, "flat CUs keep their unsplit hypotheses alone");
+
+  const CtuPackets& ctu = encoded.ctus[0];
+  const PacketRecords records = parse_records(ctu.syn);
+  const bool one_cu = records.cus.size() == 1 && records.cus[0].log2_size == 6 && ctu.paths.size() == 1 &&
+                      ctu.paths[0].full_search && ctu.paths[0].tu_split_tried && !ctu.paths[0].split_explored;
+  check(one_cu && ctu.chain_count == 1288 && ctu.beat_count == 2304 && ctu.nominal_count == 1288 &&
+            !ctu.guard_split_reached && !ctu.guard_fallback_reached,
+        "flat CTU coded as one 64x64 CU at 1288 and 2304");
+  check(encoded.decoded, "decode path of the flat CTU");
+}
+
+// The checkerboard in {1,3} at both limits 2600. Every 32x32 and 16x16 CU is narrowed to its split, while
+// the reserves stay their fallbacks of 216 and 70 (34 for an 8x8 CU). With a, b and c the z-scan indices of
+// the 32x32, 16x16 and 8x8 CUs, 8x8 CU k = 16 * a + 4 * b + c is admitted with the transform split while
+// 48 * (k + 1) + 34 * (3 - c) + 70 * (3 - b) + 216 * (3 - a) <= 2600, which holds up to CU 47 at 2520.
+// The last 32x32 CU is then admitted at 2304 + 4 * 70 = 2584, but each of its 16x16 CUs sees 2650 with its
+// children's reserves of 4 * 34 against its own fallback of 70, so all four take the fallback. The CTU ends
+// at 2304 + 4 * 70 = 2584 and 48 * 32 + 4 * 24 = 1632. Without the choice the structure is that of the
+// mid-grey case of range {1,3}, which ends at 2594 and 3856.
+void test_split_choice_walk() {
+  for (bool rough_split : {true, false}) {
+    PicConfig cfg{};
+    cfg.qp = 30;
+    cfg.depth_min = 1;
+    cfg.depth_max = 3;
+    cfg.rough_split = rough_split;
+    const Encoded encoded = encode_and_decode(cfg, {64, 64, false, true}, checker_value);
+    const CtuPackets& ctu = encoded.ctus[0];
+    const std::string name = rough_split ? "checkerboard in {1,3}" : "checkerboard in {1,3} without the choice";
+    if (!rough_split) {
+      check(ctu.chain_count == 2594 && ctu.beat_count == 3856 && ctu.guard_split_reached && ctu.guard_fallback_reached,
+            name + " counts as mid-grey");
+      continue;
+    }
+
+    const RoughCtu rough = rough_search_picture(cfg, Tables::defaults(), encoded.memory.expected[kLuma])[0];
+    bool all_split = rough.narrow[0] == kNarrowNone;
+    for (int index = 1; index < kPuIndexBase[3]; ++index) all_split = all_split && rough.narrow[index] == kNarrowSplit;
+    check(all_split, name + ": 32x32 and 16x16 CUs narrowed to the split");
+
+    // 8x8 CUs carry the flags of the splits they open, the fallbacks their own 0 after the 32x32 CU's 1
+    const PacketRecords records = parse_records(ctu.syn);
+    bool walk_ok = records.cus.size() == 52 && ctu.paths.size() == 52;
+    for (size_t index = 0; walk_ok && index < records.cus.size(); ++index) {
+      const CuRecord& cu = records.cus[index];
+      const CuPath& path = ctu.paths[index];
+      if (index < 48) {
+        const size_t opened = index % 16 == 0 ? (index == 0 ? 3 : 2) : index % 4 == 0 ? 1 : 0;
+        walk_ok = cu.log2_size == 3 && cu.split_flags == std::vector<bool>(opened, true) && path.full_search &&
+                  path.tu_split_tried;
+      } else {
+        const int quarter = int(index) - 48;
+        const std::vector<bool> flags = quarter == 0 ? std::vector<bool>{true, false} : std::vector<bool>{false};
+        walk_ok = cu.log2_size == 4 && 8 * cu.x8 == 32 + 16 * (quarter & 1) && 8 * cu.y8 == 32 + 16 * (quarter >> 1) &&
+                  cu.split_flags == flags && !path.full_search && path.has_2nx2n && cu.chroma_index == 4;
+      }
+    }
+    check(walk_ok, name + ": 48 8x8 CUs with the transform split, then four 16x16 fallbacks");
+    check(ctu.chain_count == 2584 && ctu.beat_count == 1632 && ctu.nominal_count == 2584 &&
+              !ctu.guard_split_reached && ctu.guard_fallback_reached,
+          name + " ends at 2584 and 1632");
+    check(encoded.decoded, "decode path, " + name);
+  }
+}
+
+// Coded CUs against the choice: a reached CU narrowed to its unsplit hypothesis is one CU record, and one
+// narrowed to its split has a record of its own size only when it takes the fallback. A CU inside a larger
+// CU record was never reached.
+void test_split_choice_records() {
+  const SampleValue pictures[] = {pattern_values(kNoise, 9), checker_value, pattern_values(kGradient, 0)};
+  bool ok = true;
+  int narrowed = 0;
+  for (const SampleValue& value : pictures) {
+    for (int depth_min = 0; depth_min <= 2; ++depth_min) {
+      for (int depth_max = depth_min + 1; depth_max <= 4; ++depth_max) {
+        for (uint32_t limit : {guard_fallback_floor(depth_min), 2600u, 65535u}) {
+          PicConfig cfg{};
+          cfg.qp = 27;
+          cfg.depth_min = depth_min;
+          cfg.depth_max = depth_max;
+          cfg.guard_fallback = limit;
+          cfg.guard_split = limit / 2;
+          const Encoded encoded = encode_and_decode(cfg, {120, 72, false, true}, value);
+          const std::vector<RoughCtu> rough =
+              rough_search_picture(cfg, Tables::defaults(), encoded.memory.expected[kLuma]);
+          for (size_t index = 0; index < encoded.ctus.size(); ++index) {
+            const PacketRecords records = parse_records(encoded.ctus[index].syn);
+            const std::vector<CuPath>& paths = encoded.ctus[index].paths;
+            for (int pu = 0; pu < kPuIndexBase[3]; ++pu) {
+              const Narrow side = rough[index].narrow[pu];
+              if (side == kNarrowNone) continue;
+              const RoughPu& cu = rough[index].pus[pu];
+              int own = -1;
+              bool covered = false;
+              for (size_t record = 0; record < records.cus.size(); ++record) {
+                const CuRecord& found = records.cus[record];
+                const int size = 8 << (found.log2_size - 3);
+                if (8 * found.x8 == cu.x && 8 * found.y8 == cu.y && size == cu.size) own = int(record);
+                covered = covered || (size > cu.size && cu.x >= 8 * found.x8 && cu.x < 8 * found.x8 + size &&
+                                      cu.y >= 8 * found.y8 && cu.y < 8 * found.y8 + size);
+              }
+              if (covered) continue;
+              ++narrowed;
+              if (side == kNarrowUnsplit) {
+                ok = ok && own >= 0 && !paths[size_t(own)].split_explored;
+              } else {
+                ok = ok && (own < 0 || !paths[size_t(own)].full_search);
+              }
+            }
+          }
+          ok = ok && encoded.decoded;
+        }
+      }
+    }
+  }
+  check(ok && narrowed > 0, "narrowed CUs code their own side or the fallback");
+}
+
+// Syntax and reconstruction packets of a picture in one number
+uint64_t packet_digest(const std::vector<CtuPackets>& ctus) {
+  uint64_t hash = 14695981039346656037ull;
+  auto mix = [&](uint64_t word) {
+    for (int byte = 0; byte < 8; ++byte) {
+      hash ^= (word >> (8 * byte)) & 0xFF;
+      hash *= 1099511628211ull;
+    }
+  };
+  for (const CtuPackets& ctu : ctus) {
+    for (const Beat& beat : ctu.syn) mix(beat.data ^ (uint64_t(beat.last) << 63));
+    for (const Beat& beat : ctu.rec) mix(beat.data);
+  }
+  return hash;
+}
+
+// With ROUGH_SPLIT clear the packets are those of the search before the choice. The digests were taken from
+// the model without the choice, on the same pictures and settings.
+void test_rough_split_off() {
+  struct Case {
+    const char* name;
+    Layout layout;
+    SampleValue value;
+    int qp;
+    int depth_min;
+    int depth_max;
+    uint64_t digest;
+  };
+  const Case cases[] = {
+      {"noise", {208, 112, false, true}, pattern_values(kNoise, 5), 22, 0, 4, 0xd65f08cfdae19146ull},
+      {"gradient", {208, 112, true, false}, pattern_values(kGradient, 0), 37, 0, 4, 0x6a0988515bad4bb2ull},
+      {"checkerboard", {128, 64, false, true}, checker_value, 30, 1, 3, 0xe29722e76b4da742ull},
+  };
+  bool changed = false;
+  for (const Case& test : cases) {
+    PicConfig cfg{};
+    cfg.qp = test.qp;
+    cfg.depth_min = test.depth_min;
+    cfg.depth_max = test.depth_max;
+    cfg.rough_split = false;
+    const Encoded off = encode_and_decode(cfg, test.layout, test.value);
+    check(packet_digest(off.ctus) == test.digest && off.decoded,
+          std::string("ROUGH_SPLIT clear reproduces the earlier search, ") + test.name);
+    cfg.rough_split = true;
+    changed = changed || packet_digest(encode_and_decode(cfg, test.layout, test.value).ctus) != test.digest;
+  }
+  check(changed, "ROUGH_SPLIT set changes some of those pictures");
+}
+
 // 200 = 3 * 64 + 8, so the last CTU column holds one column of 8x8 CUs reached by forced splits
 void test_implicit_split() {
   PicConfig cfg{};
@@ -1223,6 +1544,12 @@ int main() {
   test_nominal_count();
   test_count_bound();
   test_guard_levels();
+  test_split_choice_bounds();
+  test_split_choice_fold();
+  test_split_choice_flat();
+  test_split_choice_walk();
+  test_split_choice_records();
+  test_rough_split_off();
   test_implicit_split();
   test_structures_round_trip();
   test_chroma_tie();

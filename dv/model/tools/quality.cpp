@@ -42,6 +42,8 @@ void apply_setting(PicConfig& cfg, const std::string& field) {
     cfg.rdo_count = reset.rdo_count;
     cfg.guard_split = reset.guard_split;
     cfg.guard_fallback = reset.guard_fallback;
+    cfg.rough_split = reset.rough_split;
+    cfg.split_margin = reset.split_margin;
     return;
   }
   const size_t equals = field.find('=');
@@ -60,6 +62,10 @@ void apply_setting(PicConfig& cfg, const std::string& field) {
     cfg.guard_fallback = uint32_t(std::stoul(value));
   } else if (key == "guard") {
     cfg.guard_split = cfg.guard_fallback = uint32_t(std::stoul(value));
+  } else if (key == "rough_split") {
+    cfg.rough_split = std::stoi(value) != 0;
+  } else if (key == "split_margin") {
+    cfg.split_margin = std::stoi(value);
   } else if (key == "rmd_cap") {
     parse_list(value, cfg.rmd_cap);
   } else if (key == "rdo_count") {
@@ -74,11 +80,13 @@ void apply_setting(PicConfig& cfg, const std::string& field) {
 }
 
 std::string describe(const PicConfig& cfg) {
-  char text[160];
-  std::snprintf(text, sizeof text, "depth=%d-%d tu_split=%d guard=%u/%u rdo=%d,%d,%d,%d,%d rmd=%d,%d,%d,%d,%d",
-                cfg.depth_min, cfg.depth_max, int(cfg.tu_split), cfg.guard_split, cfg.guard_fallback, cfg.rdo_count[0],
-                cfg.rdo_count[1], cfg.rdo_count[2], cfg.rdo_count[3], cfg.rdo_count[4], cfg.rmd_cap[0], cfg.rmd_cap[1],
-                cfg.rmd_cap[2], cfg.rmd_cap[3], cfg.rmd_cap[4]);
+  char text[200];
+  std::snprintf(text, sizeof text,
+                "depth=%d-%d tu_split=%d guard=%u/%u rough_split=%d/%d rdo=%d,%d,%d,%d,%d rmd=%d,%d,%d,%d,%d",
+                cfg.depth_min, cfg.depth_max, int(cfg.tu_split), cfg.guard_split, cfg.guard_fallback,
+                int(cfg.rough_split), cfg.split_margin, cfg.rdo_count[0], cfg.rdo_count[1], cfg.rdo_count[2],
+                cfg.rdo_count[3], cfg.rdo_count[4], cfg.rmd_cap[0], cfg.rmd_cap[1], cfg.rmd_cap[2], cfg.rmd_cap[3],
+                cfg.rmd_cap[4]);
   return text;
 }
 
@@ -100,7 +108,8 @@ void usage() {
   std::fprintf(stderr,
                "usage: tpz_quality FILE:FORMAT:BD:QP:WxH[:KEY=VALUE...] [SETTINGS...]\n"
                "  FORMAT p010 or planar8; keys depth=MIN-MAX, tu_split=0|1, guard=N, guard_split=N,\n"
-               "  guard_fallback=N, rmd_cap=C[,C...], rdo_count=N[,N...], strong_smooth=0|1, cb=O, cr=O.\n"
+               "  guard_fallback=N, rmd_cap=C[,C...], rdo_count=N[,N...], strong_smooth=0|1, rough_split=0|1,\n"
+               "  split_margin=N, cb=O, cr=O.\n"
                "  Each SETTINGS is reset or KEY=VALUE[:KEY=VALUE...] on top of the picture's own and gives one\n"
                "  line of fast J against the exhaustive J, which is searched once.\n");
 }

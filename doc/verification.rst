@@ -390,8 +390,8 @@ Measured with the tool below, the exhaustive search takes about 0.2 s for a
 searches on one raw picture. The picture is given as in the top-level
 testbench, ``FILE:FORMAT:BD:QP:WxH`` with optional ``KEY=VALUE`` fields
 (``depth=MIN-MAX``, ``tu_split``, ``guard``, ``guard_split``,
-``guard_fallback``, ``rmd_cap``, ``rdo_count``, ``strong_smooth``, ``cb``
-and ``cr``). Every further argument is one set of search settings, either
+``guard_fallback``, ``rmd_cap``, ``rdo_count``, ``strong_smooth``,
+``rough_split``, ``split_margin``, ``cb`` and ``cr``). Every further argument is one set of search settings, either
 ``reset`` or fields joined by colons, and gives one line with the fast ``J``,
 the exhaustive ``J``, their ratio, the largest nominal count of a CTU and the
 number of CTUs that reached a guard limit. The exhaustive search runs once per

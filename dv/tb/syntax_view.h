@@ -19,6 +19,8 @@ struct SearchSettings {
   int depth_max = 0;
   bool tu_split = false;
   bool strong_smooth = false;
+  bool rough_split = false;
+  int split_margin = 0;
   int rmd_cap[kDepths] = {};
   int rdo_count[kDepths] = {};
   uint32_t guard_split = 0;
@@ -30,6 +32,8 @@ struct SearchSettings {
     settings.depth_max = int((search >> 4) & 7);
     settings.tu_split = (search >> 8) & 1;
     settings.strong_smooth = (search >> 9) & 1;
+    settings.rough_split = (search >> 10) & 1;
+    settings.split_margin = int((search >> 12) & 15);
     for (int d = 0; d < kDepths; ++d) {
       settings.rmd_cap[d] = int((cap >> (4 * d)) & 15);
       settings.rdo_count[d] = int((count >> (2 * d)) & 3);
@@ -46,7 +50,8 @@ struct SearchSettings {
 
   uint32_t search_word() const {
     return uint32_t(depth_min & 7) | uint32_t(depth_max & 7) << 4 | uint32_t(tu_split) << 8 |
-           uint32_t(strong_smooth) << 9;
+           uint32_t(strong_smooth) << 9 | uint32_t(rough_split) << 10 |
+           uint32_t(split_margin & 15) << 12;
   }
   uint32_t cap_word() const {
     uint32_t word = 0;

@@ -427,26 +427,29 @@ void Harness::check_apb_errors() {
   push_refused(4, 4);
 
   // Search settings out of range, each refused as a bad geometry (3) ahead of the bad layout (4).
-  // Guard limits at the edge of the legal range leave the layout as the only fault.
+  // Guard limits at the edge of the legal range leave the layout as the only fault. Search words
+  // keep ROUGH_SPLIT and SPLIT_MARGIN at reset except where a row names them.
   const tb::SearchSettings good = tb::SearchSettings::reset_values();
   const uint32_t bad_search[][5] = {
-      {apb::kPicSearch, 0x00000123, 0, 0, 3},                  // DEPTH_MIN 3 above DEPTH_MAX 2
-      {apb::kPicSearch, 0x00000150, 0, 0, 3},                  // DEPTH_MAX 5
-      {apb::kPicRmdCap, 0x000aa0aa, 0, 0, 3},                  // RMD_CAP[2] 0
-      {apb::kPicRmdCap, 0x000baaaa, 0, 0, 3},                  // RMD_CAP[4] 11
-      {apb::kPicRdoCount, 0x000002ff, 0, 0, 3},                // RDO_COUNT[0] 3
-      {apb::kPicRdoCount, 0x000003fe, 0, 0, 3},                // RDO_COUNT[4] 3
-      {apb::kPicRdoCount, 0x000002f2, 0, 0, 3},                // RDO_COUNT[1] 0
-      {apb::kPicGuard, 0x0a280a29, 0, 0, 3},                   // GUARD_SPLIT 2,601 above 2,600
-      {apb::kPicGuard, 0xffff0000, 0, 0, 4},                   // GUARD_SPLIT 0 below 65,535
-      {apb::kPicGuard, 0x08870000, 0, 0, 3},                   // GUARD_FALLBACK 2,183
-      {apb::kPicGuard, 0x08870887, apb::kPicSearch, 0x43, 3},  // 2,183 in {3,4}
-      {apb::kPicGuard, 0x08880888, apb::kPicSearch, 0x43, 4},  // 2,184 in {3,4}
-      {apb::kPicSearch, 0x00000144, 0, 0, 3},                  // reset limits of 2,600 in {4,4}
-      {apb::kPicGuard, 0x0c070c07, apb::kPicSearch, 0x44, 3},  // 3,079 in {4,4}
-      {apb::kPicGuard, 0x0c080c08, apb::kPicSearch, 0x44, 4},  // 3,080 in {4,4}
-      {apb::kPicGuard, 0x0c080c09, apb::kPicSearch, 0x44, 3},  // split 3,081 above 3,080 in {4,4}
-      {apb::kPicGuard, 0xffffffff, apb::kPicSearch, 0x44, 4}}; // both at 65,535 in {4,4}
+      {apb::kPicSearch, 0x00002523, 0, 0, 3},                    // DEPTH_MIN 3 above DEPTH_MAX 2
+      {apb::kPicSearch, 0x00002550, 0, 0, 3},                    // DEPTH_MAX 5
+      {apb::kPicSearch, 0x0000f140, 0, 0, 4},                    // SPLIT_MARGIN 15, no ROUGH_SPLIT
+      {apb::kPicSearch, 0x00000540, 0, 0, 4},                    // SPLIT_MARGIN 0
+      {apb::kPicRmdCap, 0x000aa0aa, 0, 0, 3},                    // RMD_CAP[2] 0
+      {apb::kPicRmdCap, 0x000baaaa, 0, 0, 3},                    // RMD_CAP[4] 11
+      {apb::kPicRdoCount, 0x000002ff, 0, 0, 3},                  // RDO_COUNT[0] 3
+      {apb::kPicRdoCount, 0x000003fe, 0, 0, 3},                  // RDO_COUNT[4] 3
+      {apb::kPicRdoCount, 0x000002f2, 0, 0, 3},                  // RDO_COUNT[1] 0
+      {apb::kPicGuard, 0x0a280a29, 0, 0, 3},                     // GUARD_SPLIT 2,601 above 2,600
+      {apb::kPicGuard, 0xffff0000, 0, 0, 4},                     // GUARD_SPLIT 0 below 65,535
+      {apb::kPicGuard, 0x08870000, 0, 0, 3},                     // GUARD_FALLBACK 2,183
+      {apb::kPicGuard, 0x08870887, apb::kPicSearch, 0x2443, 3},  // 2,183 in {3,4}
+      {apb::kPicGuard, 0x08880888, apb::kPicSearch, 0x2443, 4},  // 2,184 in {3,4}
+      {apb::kPicSearch, 0x00002544, 0, 0, 3},                    // reset limits of 2,600 in {4,4}
+      {apb::kPicGuard, 0x0c070c07, apb::kPicSearch, 0x2444, 3},  // 3,079 in {4,4}
+      {apb::kPicGuard, 0x0c080c08, apb::kPicSearch, 0x2444, 4},  // 3,080 in {4,4}
+      {apb::kPicGuard, 0x0c080c09, apb::kPicSearch, 0x2444, 3},  // split 3,081 above 3,080 in {4,4}
+      {apb::kPicGuard, 0xffffffff, apb::kPicSearch, 0x2444, 4}}; // both at 65,535 in {4,4}
   for (const auto& bad : bad_search) {
     apb_write(bad[0], bad[1]);
     if (bad[2]) apb_write(bad[2], bad[3]);
@@ -566,6 +569,8 @@ void Harness::prepare(PictureRun& run, int index) {
   config.depth_max = spec.search.depth_max;
   config.tu_split = spec.search.tu_split;
   config.strong_smooth = spec.search.strong_smooth;
+  config.rough_split = spec.search.rough_split;
+  config.split_margin = spec.search.split_margin;
   for (int d = 0; d < tb::kDepths; ++d) {
     config.rmd_cap[d] = spec.search.rmd_cap[d];
     config.rdo_count[d] = spec.search.rdo_count[d];
@@ -1349,6 +1354,8 @@ void apply_option(PictureSpec& spec, const std::string& key, const std::string& 
   else if (key == "qp") spec.qp = int(value);
   else if (key == "tu_split") search.tu_split = value != 0;
   else if (key == "strong_smooth") search.strong_smooth = value != 0;
+  else if (key == "rough_split") search.rough_split = value != 0;
+  else if (key == "split_margin") search.split_margin = int(value);
   else if (key == "guard_split") search.guard_split = uint32_t(value);
   else if (key == "guard_fallback") search.guard_fallback = uint32_t(value);
   else if (key == "bank") spec.bank = int(value);
@@ -1370,8 +1377,8 @@ std::pair<std::string, std::string> key_value(const std::string& field) {
 // --pic FILE:FORMAT:BD:QP:WxH[:KEY=VALUE...]
 //   bank=B, cb=O, cr=O, stride=S, stride_c=S, id=N, after=N (PUSH once N pictures are released),
 //   crop=FWxFH+X+Y (the WxH window at X,Y of an FWxFH file), depth=MIN-MAX, tu_split=0|1,
-//   strong_smooth=0|1, rmd_cap=C[,C...], rdo_count=N[,N...] (one value sets every depth),
-//   guard_split=N, guard_fallback=N
+//   strong_smooth=0|1, rough_split=0|1, split_margin=N, rmd_cap=C[,C...], rdo_count=N[,N...]
+//   (one value sets every depth), guard_split=N, guard_fallback=N
 PictureSpec parse_picture(const std::string& text) {
   std::vector<std::string> fields = split(text, ':');
   if (fields.size() < 5) throw std::runtime_error("bad --pic " + text);
@@ -1410,6 +1417,8 @@ std::string describe_picture(const PictureSpec& spec) {
   text += ":depth=" + std::to_string(search.depth_min) + "-" + std::to_string(search.depth_max);
   text += ":tu_split=" + std::to_string(search.tu_split) +
           ":strong_smooth=" + std::to_string(search.strong_smooth);
+  text += ":rough_split=" + std::to_string(search.rough_split) +
+          ":split_margin=" + std::to_string(search.split_margin);
   text += ":rmd_cap=" + list(search.rmd_cap) + ":rdo_count=" + list(search.rdo_count);
   text += ":guard_split=" + std::to_string(search.guard_split) +
           ":guard_fallback=" + std::to_string(search.guard_fallback);

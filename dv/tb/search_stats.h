@@ -1,7 +1,9 @@
 // How often the model's decisions take the encoder's speculative paths
 #pragma once
 
+#include <algorithm>
 #include <array>
+#include <cstdint>
 #include <cstdio>
 #include <map>
 #include <stdexcept>
@@ -41,6 +43,14 @@ struct SearchStats {
   int nxn_chroma_dm_right = 0;
   int nxn_chroma_dm_bottom = 0;
 
+  // Rough split choice, over the CUs of depth 0 to 2 that the walk entered
+  int narrow_split = 0;
+  int narrow_fallback = 0;
+  int narrow_unsplit = 0;
+  int narrow_both = 0;
+  int narrowed[3] = {};
+  int edge_cus = 0;
+
   // CTUs counted and those that reached a guard level
   int ctus = 0;
   int guarded_ctus = 0;
@@ -76,6 +86,14 @@ struct SearchStats {
             {"later_chroma_bottom", later_chroma_bottom},
             {"nxn_chroma_dm_right", nxn_chroma_dm_right},
             {"nxn_chroma_dm_bottom", nxn_chroma_dm_bottom},
+            {"narrow_split", narrow_split},
+            {"narrow_fallback", narrow_fallback},
+            {"narrow_unsplit", narrow_unsplit},
+            {"narrow_both", narrow_both},
+            {"narrow64", narrowed[0]},
+            {"narrow32", narrowed[1]},
+            {"narrow16", narrowed[2]},
+            {"edge_cus", edge_cus},
             {"guarded_ctus", guarded_ctus}};
   }
 
@@ -102,13 +120,19 @@ struct SearchStats {
     later_chroma_bottom += other.later_chroma_bottom;
     nxn_chroma_dm_right += other.nxn_chroma_dm_right;
     nxn_chroma_dm_bottom += other.nxn_chroma_dm_bottom;
+    narrow_split += other.narrow_split;
+    narrow_fallback += other.narrow_fallback;
+    narrow_unsplit += other.narrow_unsplit;
+    narrow_both += other.narrow_both;
+    for (int depth = 0; depth < 3; ++depth) narrowed[depth] += other.narrowed[depth];
+    edge_cus += other.edge_cus;
     ctus += other.ctus;
     guarded_ctus += other.guarded_ctus;
     chroma_cases.insert(chroma_cases.end(), other.chroma_cases.begin(), other.chroma_cases.end());
   }
 
   std::string text() const {
-    char line[1024];
+    char line[1536];
     std::snprintf(line, sizeof line,
                   "over %d CTUs, %d of them with a guard level reached: NxN CUs %d, PUs on the "
                   "first candidate %d and the second %d, rank changes %d in %d mixed CUs, 2Nx2N "
@@ -117,13 +141,16 @@ struct SearchStats {
                   "16x16 parent %d, CTUs of NxN and larger CUs %d, chroma legal only for a later "
                   "winner at 8x8 to 64x64 %d/%d/%d/%d, at the right edge %d, at the bottom edge %d, "
                   "NxN derived chroma off the 2Nx2N list %d, at the right edge %d, at the bottom "
-                  "edge %d",
+                  "edge %d, narrowed to the split %d (fallback %d), to the unsplit CU %d, both "
+                  "kept %d, narrowed at 64x64/32x32/16x16 %d/%d/%d, edge CUs entered %d",
                   ctus, guarded_ctus, nxn_cus, nxn_pu_rank[0], nxn_pu_rank[1], nxn_switches,
                   nxn_mixed_cus, nxn_lost, split8_trials, split8_won, split8_other_rank,
                   other_rank[0], other_rank[1], other_rank[2], other_rank[3], chroma34,
                   unsplit_won, nxn_under_parent, mixed_ctus, later_chroma[0], later_chroma[1],
                   later_chroma[2], later_chroma[3], later_chroma_right, later_chroma_bottom,
-                  nxn_chroma_dm, nxn_chroma_dm_right, nxn_chroma_dm_bottom);
+                  nxn_chroma_dm, nxn_chroma_dm_right, nxn_chroma_dm_bottom, narrow_split,
+                  narrow_fallback, narrow_unsplit, narrow_both, narrowed[0], narrowed[1],
+                  narrowed[2], edge_cus);
     return line;
   }
 };
@@ -161,13 +188,156 @@ inline std::string case_line(const char* kind, const CuRecord& cu, int luma, int
   return line;
 }
 
+// Rough split choice of one CTU, worked out again from the B of every searched PU
+class RoughChoice {
+ public:
+  RoughChoice(const tpz::RoughCtu& rough, const tpz::PicConfig& config, int ctu_x, int ctu_y)
+      : rough_(rough), config_(config), x0_(64 * ctu_x), y0_(64 * ctu_y) {
+    narrow_.fill(tpz::kNarrowNone);
+    visit(0, 0, 0);
+  }
+
+  tpz::Narrow narrow(int index) const { return narrow_[size_t(index)]; }
+
+  bool inside(int depth, int x, int y) const {
+    const int size = 64 >> depth;
+    return x0_ + x + size <= int(config_.width) && y0_ + y + size <= int(config_.height);
+  }
+  bool outside(int x, int y) const {
+    return x0_ + x >= int(config_.width) || y0_ + y >= int(config_.height);
+  }
+
+  // Only for a CU inside the picture
+  bool has_2nx2n(int depth) const { return depth >= config_.depth_min && depth <= 3; }
+  bool explores(int depth) const { return depth < 3 && depth < config_.depth_max; }
+
+  // B of a PU, checked against its first candidate
+  uint64_t best(int depth, int x, int y) const {
+    const tpz::RoughPu& pu = rough_.pus[size_t(tpz::pu_index(depth, x, y))];
+    if (!pu.searched || pu.ranked.empty())
+      throw std::logic_error("rough tree cost needs a PU that was not searched");
+    const uint64_t doubled = pu.ranked[0].cost << (depth < 2 ? 1 : 0);
+    if (pu.best_cost != doubled)
+      throw std::logic_error("best_cost " + std::to_string(pu.best_cost) + " of PU " +
+                             std::to_string(tpz::pu_index(depth, x, y)) + ", expected " +
+                             std::to_string(doubled));
+    return pu.best_cost;
+  }
+
+ private:
+  // A CU that crosses the edge has no hypothesis, but its children inside the picture can
+  void visit(int depth, int x, int y) {
+    if (outside(x, y)) return;
+    if (inside(depth, x, y)) {
+      tree_cost(depth, x, y);
+      return;
+    }
+    const int half = 32 >> depth;
+    for (int child = 0; child < 4; ++child)
+      visit(depth + 1, x + half * (child & 1), y + half * (child >> 1));
+  }
+
+  uint64_t tree_cost(int depth, int x, int y) {
+    const int half = 32 >> depth;
+    if (depth == 3) {
+      if (config_.depth_max < 4) return best(3, x, y);
+      uint64_t parts = 0;
+      for (int pu = 0; pu < 4; ++pu) parts += best(4, x + 4 * (pu & 1), y + 4 * (pu >> 1));
+      return has_2nx2n(3) ? std::min(parts, best(3, x, y)) : parts;
+    }
+    if (!explores(depth)) return best(depth, x, y);
+
+    uint64_t kids = 0;
+    for (int child = 0; child < 4; ++child)
+      kids += tree_cost(depth + 1, x + half * (child & 1), y + half * (child >> 1));
+    if (!has_2nx2n(depth)) return kids;
+
+    const uint64_t own = best(depth, x, y);
+    const uint64_t margin = 16 + uint64_t(config_.split_margin);
+    tpz::Narrow& choice = narrow_[size_t(tpz::pu_index(depth, x, y))];
+    if (config_.rough_split && 16 * kids > margin * own) choice = tpz::kNarrowUnsplit;
+    if (config_.rough_split && 16 * own > margin * kids) choice = tpz::kNarrowSplit;
+    return std::min(own, kids);
+  }
+
+  const tpz::RoughCtu& rough_;
+  const tpz::PicConfig& config_;
+  int x0_, y0_;
+  std::array<tpz::Narrow, 21> narrow_;
+};
+
+// The model's choice must equal the one worked out here. The CUs that the walk entered are then
+// counted by the side they kept, a CU narrowed to its split counting as a fallback when it was
+// coded whole.
+inline void count_rough_choice(SearchStats& stats, const SyntaxView& view,
+                               const std::vector<tpz::CuPath>& paths, const tpz::RoughCtu& rough,
+                               const tpz::PicConfig& config, int ctu_x, int ctu_y) {
+  const RoughChoice choice(rough, config, ctu_x, ctu_y);
+  const char* names[3] = {"both", "unsplit", "split"};
+  for (int depth = 0; depth < 3; ++depth) {
+    const int size = 64 >> depth;
+    for (int z = 0; z < 1 << (2 * depth); ++z) {
+      int x = 0, y = 0;
+      for (int bit = 0; bit < depth; ++bit) {
+        x |= ((z >> (2 * bit)) & 1) << bit;
+        y |= ((z >> (2 * bit + 1)) & 1) << bit;
+      }
+      x *= size;
+      y *= size;
+      const int index = tpz::kPuIndexBase[depth] + z;
+      const tpz::Narrow narrow = rough.narrow[size_t(index)];
+      if (narrow != choice.narrow(index))
+        throw std::logic_error(std::string("CU at (") + std::to_string(x) + "," +
+                               std::to_string(y) + ") size " + std::to_string(size) +
+                               " narrowed to " + names[narrow] + ", expected " +
+                               names[choice.narrow(index)]);
+      if (choice.outside(x, y)) continue;
+
+      // Entered when a record at or below its size lies in it, coded whole when one fills it
+      bool entered = false;
+      int whole = -1;
+      for (size_t i = 0; i < view.cus.size(); ++i) {
+        const CuRecord& cu = view.cus[i];
+        if (cu.x < x || cu.x >= x + size || cu.y < y || cu.y >= y + size) continue;
+        entered = entered || 6 - cu.log2_size >= depth;
+        if (cu.x == x && cu.y == y && 6 - cu.log2_size == depth) whole = int(i);
+      }
+      if (!entered) continue;
+      if (!choice.inside(depth, x, y)) {
+        ++stats.edge_cus;
+        continue;
+      }
+      if (!choice.has_2nx2n(depth) || !choice.explores(depth)) continue;
+
+      std::string where = "CU at (" + std::to_string(x) + "," + std::to_string(y) + ") size " +
+                          std::to_string(size) + " narrowed to the ";
+      if (narrow == tpz::kNarrowNone) {
+        ++stats.narrow_both;
+        continue;
+      }
+      ++stats.narrowed[depth];
+      if (narrow == tpz::kNarrowUnsplit) {
+        if (whole < 0 || paths[size_t(whole)].split_explored)
+          throw std::logic_error(where + "unsplit CU explores its split");
+        ++stats.narrow_unsplit;
+      } else if (whole < 0) {
+        ++stats.narrow_split;
+      } else {
+        if (paths[size_t(whole)].full_search || paths[size_t(whole)].split_explored)
+          throw std::logic_error(where + "split is coded whole without its fallback");
+        ++stats.narrow_fallback;
+      }
+    }
+  }
+}
+
 // One CTU of the model's syntax, its CU modes already rebuilt in CTU order, with the model's path
 // record of every CU
 inline SearchStats search_stats(const SyntaxView& view,
                                 const std::vector<std::array<int, 4>>& pu_modes,
                                 const std::vector<tpz::CuPath>& paths, const tpz::RoughCtu& rough,
-                                const SearchSettings& search, int ctu_x, int ctu_y, int width,
-                                int height) {
+                                const tpz::PicConfig& config, int ctu_x, int ctu_y) {
+  const int width = int(config.width), height = int(config.height);
   SearchStats stats;
   stats.ctus = 1;
   stats.guarded_ctus = view.split_guard || view.fallback_guard;
@@ -213,7 +383,7 @@ inline SearchStats search_stats(const SyntaxView& view,
 
     // NxN CUs below a 16x16 CU inside the picture with a 2Nx2N hypothesis, where the 4x4 loop
     // hands over to the 16x16 decision
-    if (cu.nxn && search.depth_min <= 2) {
+    if (cu.nxn && config.depth_min <= 2) {
       const int parent_x = 64 * ctu_x + (cu.x & ~15), parent_y = 64 * ctu_y + (cu.y & ~15);
       stats.nxn_under_parent += parent_x + 16 <= width && parent_y + 16 <= height;
     }
@@ -264,6 +434,7 @@ inline SearchStats search_stats(const SyntaxView& view,
     }
   }
   stats.mixed_ctus += has_nxn && has_large;
+  count_rough_choice(stats, view, paths, rough, config, ctu_x, ctu_y);
   return stats;
 }
 

@@ -850,8 +850,7 @@ void Harness::count_search_paths(PictureRun& run, const std::vector<tpz::RoughCt
     modes.decode(view.cus, int(k) % columns, int(k) / columns, &pu_modes);
     try {
       tb::SearchStats stats = tb::search_stats(view, pu_modes, run.expected[k].paths, rough[k],
-                                               run.spec.search, int(k) % columns, int(k) / columns,
-                                               int(run.spec.width), int(run.spec.height));
+                                               run.config, int(k) % columns, int(k) / columns);
       char where[64];
       std::snprintf(where, sizeof where, "picture 0x%04x CTU (%d,%d) ", run.config.pic_id,
                     int(k) % columns, int(k) / columns);

@@ -43,7 +43,7 @@ struct SearchStats {
   int nxn_chroma_dm_right = 0;
   int nxn_chroma_dm_bottom = 0;
 
-  // Rough split choice, over the CUs of depth 0 to 2 that the walk entered
+  // Rough split choice, over the CUs of depth 0 to 2 in the coded tree
   int narrow_split = 0;
   int narrow_fallback = 0;
   int narrow_unsplit = 0;
@@ -142,7 +142,7 @@ struct SearchStats {
                   "winner at 8x8 to 64x64 %d/%d/%d/%d, at the right edge %d, at the bottom edge %d, "
                   "NxN derived chroma off the 2Nx2N list %d, at the right edge %d, at the bottom "
                   "edge %d, narrowed to the split %d (fallback %d), to the unsplit CU %d, both "
-                  "kept %d, narrowed at 64x64/32x32/16x16 %d/%d/%d, edge CUs entered %d",
+                  "kept %d, narrowed at 64x64/32x32/16x16 %d/%d/%d, CUs across the edge %d",
                   ctus, guarded_ctus, nxn_cus, nxn_pu_rank[0], nxn_pu_rank[1], nxn_switches,
                   nxn_mixed_cus, nxn_lost, split8_trials, split8_won, split8_other_rank,
                   other_rank[0], other_rank[1], other_rank[2], other_rank[3], chroma34,
@@ -266,9 +266,9 @@ class RoughChoice {
   std::array<tpz::Narrow, 21> narrow_;
 };
 
-// The model's choice must equal the one worked out here. The CUs that the walk entered are then
-// counted by the side they kept, a CU narrowed to its split counting as a fallback when it was
-// coded whole.
+// The model's choice must equal the one worked out here. The CUs of the coded tree, those that hold
+// a CU record of their own size or smaller, are then counted by the side they kept. A CU narrowed
+// to its split that is coded whole must have taken the fallback.
 inline void count_rough_choice(SearchStats& stats, const SyntaxView& view,
                                const std::vector<tpz::CuPath>& paths, const tpz::RoughCtu& rough,
                                const tpz::PicConfig& config, int ctu_x, int ctu_y) {
@@ -293,7 +293,7 @@ inline void count_rough_choice(SearchStats& stats, const SyntaxView& view,
                                names[choice.narrow(index)]);
       if (choice.outside(x, y)) continue;
 
-      // Entered when a record at or below its size lies in it, coded whole when one fills it
+      // In the coded tree when a record at or below its size lies in it, whole when one fills it
       bool entered = false;
       int whole = -1;
       for (size_t i = 0; i < view.cus.size(); ++i) {

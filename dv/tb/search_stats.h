@@ -50,6 +50,7 @@ struct SearchStats {
   int narrow_both = 0;
   int narrowed[3] = {};
   int edge_cus = 0;
+  int margin_ties = 0;
 
   // CTUs counted and those that reached a guard level
   int ctus = 0;
@@ -94,6 +95,7 @@ struct SearchStats {
             {"narrow32", narrowed[1]},
             {"narrow16", narrowed[2]},
             {"edge_cus", edge_cus},
+            {"margin_ties", margin_ties},
             {"guarded_ctus", guarded_ctus}};
   }
 
@@ -126,6 +128,7 @@ struct SearchStats {
     narrow_both += other.narrow_both;
     for (int depth = 0; depth < 3; ++depth) narrowed[depth] += other.narrowed[depth];
     edge_cus += other.edge_cus;
+    margin_ties += other.margin_ties;
     ctus += other.ctus;
     guarded_ctus += other.guarded_ctus;
     chroma_cases.insert(chroma_cases.end(), other.chroma_cases.begin(), other.chroma_cases.end());
@@ -142,7 +145,8 @@ struct SearchStats {
                   "winner at 8x8 to 64x64 %d/%d/%d/%d, at the right edge %d, at the bottom edge %d, "
                   "NxN derived chroma off the 2Nx2N list %d, at the right edge %d, at the bottom "
                   "edge %d, narrowed to the split %d (fallback %d), to the unsplit CU %d, both "
-                  "kept %d, narrowed at 64x64/32x32/16x16 %d/%d/%d, CUs across the edge %d",
+                  "kept %d, narrowed at 64x64/32x32/16x16 %d/%d/%d, CUs across the edge %d, costs on a "
+                  "margin bound %d",
                   ctus, guarded_ctus, nxn_cus, nxn_pu_rank[0], nxn_pu_rank[1], nxn_switches,
                   nxn_mixed_cus, nxn_lost, split8_trials, split8_won, split8_other_rank,
                   other_rank[0], other_rank[1], other_rank[2], other_rank[3], chroma34,
@@ -150,7 +154,7 @@ struct SearchStats {
                   later_chroma[2], later_chroma[3], later_chroma_right, later_chroma_bottom,
                   nxn_chroma_dm, nxn_chroma_dm_right, nxn_chroma_dm_bottom, narrow_split,
                   narrow_fallback, narrow_unsplit, narrow_both, narrowed[0], narrowed[1],
-                  narrowed[2], edge_cus);
+                  narrowed[2], edge_cus, margin_ties);
     return line;
   }
 };
@@ -198,6 +202,7 @@ class RoughChoice {
   }
 
   tpz::Narrow narrow(int index) const { return narrow_[size_t(index)]; }
+  int ties() const { return ties_; }
 
   bool inside(int depth, int x, int y) const {
     const int size = 64 >> depth;
@@ -257,6 +262,7 @@ class RoughChoice {
     tpz::Narrow& choice = narrow_[size_t(tpz::pu_index(depth, x, y))];
     if (config_.rough_split && 16 * kids > margin * own) choice = tpz::kNarrowUnsplit;
     if (config_.rough_split && 16 * own > margin * kids) choice = tpz::kNarrowSplit;
+    ties_ += config_.rough_split && (16 * kids == margin * own || 16 * own == margin * kids);
     return std::min(own, kids);
   }
 
@@ -264,6 +270,7 @@ class RoughChoice {
   const tpz::PicConfig& config_;
   int x0_, y0_;
   std::array<tpz::Narrow, 21> narrow_;
+  int ties_ = 0;
 };
 
 // The model's choice must equal the one worked out here. The CUs of the coded tree, those that hold
@@ -273,6 +280,7 @@ inline void count_rough_choice(SearchStats& stats, const SyntaxView& view,
                                const std::vector<tpz::CuPath>& paths, const tpz::RoughCtu& rough,
                                const tpz::PicConfig& config, int ctu_x, int ctu_y) {
   const RoughChoice choice(rough, config, ctu_x, ctu_y);
+  stats.margin_ties += choice.ties();
   const char* names[3] = {"both", "unsplit", "split"};
   for (int depth = 0; depth < 3; ++depth) {
     const int size = 64 >> depth;

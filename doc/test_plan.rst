@@ -41,7 +41,8 @@ the MPM rules, which some tests below use.
 Every picture is pushed with all four search registers written. A picture
 option sets a field, and every other field keeps its reset value, for example
 ``depth=3-4``, ``tu_split=0``, ``strong_smooth=1``, ``rmd_cap=10,8,6,4,2``,
-``rdo_count=1``, ``guard_split=300`` or ``guard_fallback=65535``. A list of one
+``rdo_count=1``, ``guard_split=300``, ``guard_fallback=65535``,
+``rough_split=0`` or ``split_margin=15``. A list of one
 value sets every depth. PUSH refuses a ``GUARD_FALLBACK`` below 2,184 (3,080
 when ``DEPTH_MIN`` is 4), so a picture in {4,4} names its own limits.
 
@@ -90,9 +91,9 @@ reference takes when no neighbour is available. ``ramp``, ``saddle`` and
 Test                                    What it shows
 ======================================  =======================================
 ``one_ctu_*``, ``flat_*``,              the tests of the first build with their
-``two_wide_*``, ``mid_ctu_*``,          pictures and settings, now coded by the
-``noise_*``, ``cellauto_*``,            full search with the reset settings
-``gradients_720p_*``
+``two_wide_*``, ``mid_ctu_*``,          pictures and settings, now coded with
+``noise_*``, ``cellauto_*``,            the reset settings, which narrow split
+``gradients_720p_*``                    decisions by rough cost
 ``back_to_back``, ``ring_reuse``,       back-to-back pictures changing size,
 ``one_ctu_pictures``                    format, bit depth, QP, offsets and bank
 ``apb_errors``                          every PUSH refusal reason, including
@@ -159,19 +160,46 @@ Test                                    What it shows
 ``chroma34_depth24``                    chroma mode 34 wins where the luma
                                         winner is planar, 26, 10 or DC
 ``unsplit_wins_depth01``, ``12``        the unsplit CU beats its split in
-                                        {0,1} and {1,2}
+                                        {0,1} and {1,2}, the second with
+                                        ``ROUGH_SPLIT`` clear
 ``loop_handover_depth24_mandel``,       NxN CUs under a 16x16 CU inside the
 ``loop_handover_whole_range_saddle``    picture, so the 4x4 loop hands over to
                                         the 16x16 decision, in CTUs that mix
-                                        NxN with larger CUs
+                                        NxN with larger CUs, with
+                                        ``ROUGH_SPLIT`` clear
 ``chroma_later_winner_every_size``      a later candidate wins at 8x8 to 64x64
                                         with a chroma mode that no other
                                         candidate of its store entry allows
+                                        (the {1,2} window with ``ROUGH_SPLIT``
+                                        clear)
 ``chroma_nxn_derived_mode``             NxN wins with the derived chroma mode
                                         of a PU 0 mode that no 2Nx2N candidate
                                         of the CU has
 ``chroma_edges_*``                      both chroma cases in CUs on the right
-                                        and bottom edges of 120x120 pictures
+                                        and bottom edges of 120x120 pictures,
+                                        with ``ROUGH_SPLIT`` clear
+``rough_split_split_ripple``,           the rough split choice narrowing CUs to
+``rough_split_fallback_mandel``,        the split, also at the lowest
+``rough_split_unsplit_mandel``          ``GUARD_FALLBACK`` where some of them
+                                        take the fallback, and to the unsplit
+                                        CU (see below)
+``rough_split_margin0_mandel``,         ``SPLIT_MARGIN`` 0 and 15 on the window
+``rough_split_margin15_mandel``         of ``rough_split_unsplit_mandel``, so
+                                        every CU keeps one side, or most keep
+                                        both
+``rough_split_off_on_saddle``           ``ROUGH_SPLIT`` clear and then set on
+                                        the same picture
+``rough_split_edge_mandel``             200x120 pictures, whose CUs across the
+                                        edge are never narrowed
+``rough_split_depth04_mandel``,         the choice in the ranges {0,4}, {1,3}
+``13``, ``rough_split_depth24_saddle``  and {2,4}, at every size they allow
+``rough_split_one_ctu``                 one CTU narrowed mostly to the unsplit
+                                        CU and one where CUs narrowed to the
+                                        split take the fallback, also in the
+                                        short list
+``rough_split_back_to_back``            pictures that change ``ROUGH_SPLIT``,
+                                        ``SPLIT_MARGIN`` and the depth range
+                                        under fetch stalls
 ``random_mixed_*``,                     random settings, sizes and formats
 ``random_spec33_*``,                    (see below), the next three pinned to
 ``random_spec44_*``, ``random_flat_*``  depth 3 or 4 with the transform split,
@@ -298,6 +326,47 @@ Counter                CUs counted
 With a chroma counter named, the harness also prints every counted CU with
 its CTU, modes and chroma choice, which names the CU to look at when the
 streams differ there.
+
+Rough split choice
+~~~~~~~~~~~~~~~~~~
+
+With ``ROUGH_SPLIT`` at its reset value every test that keeps the reset search
+now narrows split decisions. Six tests lost their cases to it in the model's
+decisions, because the cases sit in CUs that keep both sides:
+``unsplit_wins_depth12``, both loop handover tests, both chroma edge tests and
+the {1,2} window of ``chroma_later_winner_every_size``. Those pictures clear
+``ROUGH_SPLIT``, so the tests still reach the paths they were chosen for, and
+the case notes in ``dv/tests/cases`` give their counts with it set. Every other
+test keeps its expectations with the choice on.
+
+Whenever ``--expect-min`` is given, the harness works out the choice of every
+CU of depth 0 to 2 again from the model's rough search. It checks ``B`` of
+every PU it uses against the ``Jrmd`` of the PU's first candidate, folds the
+rough tree costs with the picture's own depth range, edges and margin, and
+fails the test when the model's choice of any CU differs. It also fails a test
+where the model splits a CU narrowed to its unsplit CU, or codes a CU narrowed
+to its split whole without taking the fallback. The counters below then count
+the CUs of depth 0 to 2 in the coded tree, those that hold a CU record of their
+own size or smaller.
+
+=====================  ========================================================
+Counter                CUs counted
+=====================  ========================================================
+``narrow_split``       narrowed to the split, which was admitted
+``narrow_fallback``    narrowed to the split and coded whole by the fallback
+``narrow_unsplit``     narrowed to the unsplit CU
+``narrow_both``        CUs with both sides that kept both
+``narrow64`` to        64x64, 32x32 and 16x16 CUs narrowed to either side
+``narrow16``
+``edge_cus``           CUs across the right or bottom picture edge
+``margin_ties``        CUs of every CTU whose rough costs meet a bound of the
+                       margin exactly, so they keep both
+=====================  ========================================================
+
+The ``rough_split_`` tests hold these counts, and the block must match the
+model bit for bit on them. No test picture puts a CU exactly on a bound of the
+margin, so ``margin_ties`` stays at zero and that edge of the comparison is
+not reached at the top level.
 
 The counts of each test are in ``dv/tests/cases/speculation_stripes.txt``,
 ``dv/tests/cases/search_paths.txt`` and
@@ -603,4 +672,10 @@ abort                       abort at every stage, during an abort, with a
                             the other's open, then a bit-exact picture
 nominal against cycles      the nominal count of each CTU never below its
                             measured cycles, once the schedule meets it
+choice cover points         cover points in the checkers for a CU narrowed to
+                            the split and admitted, one narrowed to the split
+                            that takes the fallback, one narrowed to the
+                            unsplit CU, and a choice read for a CU on a bound
+                            of the margin, hit by the ``rough_split_`` tests
+                            except the last
 ==========================  ==================================================

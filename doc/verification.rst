@@ -120,6 +120,22 @@ Unlike the proofs, these only see the traffic the tests produce. The
 tag-queue order was already partly checked by ``commit_of_oldest``, which
 compares only the head.
 
+Rough split choice
+~~~~~~~~~~~~~~~~~~
+
+The rough split choice has no proof of its own. We check it in simulation,
+first against a second reading of the specification: whenever a top-level test
+counts the model's decisions, the harness works out the choice of every CU of
+depth 0 to 2 again from the model's rough costs and fails the test when the
+model's choice differs (see the test plan). The block's choice then shows in
+its streams, which must match the model's bit for bit, because a CU narrowed
+to another side codes other CU records, and the count and guard flags of the
+statistics beat follow the narrowed walk. The ``rough_split_`` tests hold
+floors on how often each side is kept, so a change that stops narrowing fails
+them. No checker carries a cover point for the choice, so the coverage report
+counts only its RTL lines and branches, and the test plan lists the cover
+points it needs.
+
 Coverage
 --------
 

@@ -294,6 +294,9 @@ inline void count_rough_choice(SearchStats& stats, const SyntaxView& view,
       y *= size;
       const int index = tpz::kPuIndexBase[depth] + z;
       const tpz::Narrow narrow = rough.narrow[size_t(index)];
+      if (narrow > tpz::kNarrowSplit)
+        throw std::logic_error("choice " + std::to_string(int(narrow)) + " of PU " +
+                               std::to_string(index));
       if (narrow != choice.narrow(index))
         throw std::logic_error(std::string("CU at (") + std::to_string(x) + "," +
                                std::to_string(y) + ") size " + std::to_string(size) +
@@ -302,15 +305,15 @@ inline void count_rough_choice(SearchStats& stats, const SyntaxView& view,
       if (choice.outside(x, y)) continue;
 
       // In the coded tree when a record at or below its size lies in it, whole when one fills it
-      bool entered = false;
+      bool in_tree = false;
       int whole = -1;
       for (size_t i = 0; i < view.cus.size(); ++i) {
         const CuRecord& cu = view.cus[i];
         if (cu.x < x || cu.x >= x + size || cu.y < y || cu.y >= y + size) continue;
-        entered = entered || 6 - cu.log2_size >= depth;
+        in_tree = in_tree || 6 - cu.log2_size >= depth;
         if (cu.x == x && cu.y == y && 6 - cu.log2_size == depth) whole = int(i);
       }
-      if (!entered) continue;
+      if (!in_tree) continue;
       if (!choice.inside(depth, x, y)) {
         ++stats.edge_cus;
         continue;

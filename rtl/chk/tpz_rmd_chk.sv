@@ -23,16 +23,26 @@ module tpz_rmd_chk
     input logic                src_en,
     input logic [SrcAddrW-1:0] src_addr,
 
-    input logic              cand_en,
-    input logic              cand_half,
-    input logic              cand_release,
-    input logic [PuIdxW-1:0] cand_pu,
+    input logic                 cand_en,
+    input logic                 cand_half,
+    input logic                 cand_release,
+    input logic    [PuIdxW-1:0] cand_pu,
+    input narrow_e              cand_narrow,
 
     input logic               store_wr_en,
     input logic  [PuIdxW-1:0] store_wr_pu,
     input cand_t              store_wr_entry,
     input logic               wr_half,
     input logic  [       1:0] half_busy,
+
+    input logic                    rough_split,
+    input logic                    narrow_run,
+    input logic                    narrow_finished,
+    input logic                    narrow_busy,
+    input logic                    narrow_fold,
+    input logic                    choice_wr_en,
+    input logic    [NarrowPuW-1:0] choice_wr_pu,
+    input narrow_e                 choice_wr_value,
 
     input logic ctx_valid,
     input logic ctx_take,
@@ -184,6 +194,76 @@ module tpz_rmd_chk
 
   a_read_handed_half :
   assert property (@(posedge clk) disable iff (!rst_n) cand_en |-> half_busy[cand_half]);
+
+  // Rough split choices: written into the CTU's own half during the pass,
+  // once per CU, and only for a CU whose four children were ranked
+  logic [NarrowPus-1:0] chosen;
+  logic [3:0] children_ranked;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) chosen <= '0;
+    else if (in_valid && in_ready) chosen <= '0;
+    else if (choice_wr_en) chosen[choice_wr_pu] <= 1'b1;
+  end
+
+  always_comb begin
+    for (int j = 0; j < 4; j++) begin
+      logic [PuIdxW-1:0] pu;
+      logic [PuIdxW-1:0] child;
+      pu = PuIdxW'(choice_wr_pu);
+      if (pu == '0) child = PuIdxW'(1 + j);
+      else if (pu < PuIdxW'(5)) child = PuIdxW'(5 + j) + ((pu - PuIdxW'(1)) << 2);
+      else child = PuIdxW'(21 + j) + ((pu - PuIdxW'(5)) << 2);
+      children_ranked[j] = written[child];
+    end
+  end
+
+  a_choice_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    choice_wr_en |-> choice_wr_pu < NarrowPuW'(NarrowPus) && choice_wr_value inside {
+      NarrowNone, NarrowUnsplit, NarrowSplit});
+
+  a_choice_rough_split :
+  assert property (@(posedge clk) disable iff (!rst_n) choice_wr_en |-> rough_split);
+
+  a_choice_own_half :
+  assert property (@(posedge clk) disable iff (!rst_n) choice_wr_en |-> !half_busy[wr_half]);
+
+  a_choice_once :
+  assert property (@(posedge clk) disable iff (!rst_n) choice_wr_en |-> !chosen[choice_wr_pu]);
+
+  a_choice_children :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    choice_wr_en |-> written[PuIdxW'(choice_wr_pu)] && &children_ranked);
+
+  a_choice_before_handover :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> !choice_wr_en && !narrow_busy);
+
+  a_pass_after_ranking :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    narrow_run |-> !narrow_fold && !store_wr_en && !narrow_busy);
+
+  // The pass visits 21 CUs and drains once per depth
+  a_pass_short :
+  assert property (@(posedge clk) disable iff (!rst_n) narrow_run |-> ##[1:48] narrow_finished);
+
+  // Reads of a half return a choice only for CUs of depths 0 to 2 of a CTU
+  // with ROUGH_SPLIT set
+  logic [1:0] half_rough;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) half_rough <= '0;
+    else if (out_valid && out_ready) half_rough[out_half] <= rough_split;
+  end
+
+  a_narrow_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      cand_narrow
+  ) && cand_narrow inside {NarrowNone, NarrowUnsplit, NarrowSplit});
+
+  a_narrow_off :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cand_en && (!half_rough[cand_half] || cand_pu >= PuIdxW'(NarrowPus)) |=> cand_narrow == NarrowNone);
 
   // Progress: accept to handover within the bound of the largest settings
   logic busy;

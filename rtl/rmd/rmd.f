@@ -10,5 +10,6 @@ rtl/rmd/tpz_rmd_satd.sv
 rtl/rmd/tpz_rmd_sort.sv
 rtl/rmd/tpz_rmd_rank.sv
 rtl/rmd/tpz_rmd_score.sv
+rtl/rmd/tpz_rmd_narrow.sv
 rtl/rmd/tpz_rmd_cand_store.sv
 rtl/rmd/tpz_rmd.sv

@@ -3,7 +3,8 @@
 // The walk lists the blocks of every searched PU, depth by depth. The gather
 // reads each block's references and original rows while the scoring side
 // predicts the block before it in every mode of its list and sorts the costs.
-// The best candidates go into the free half of the candidate store, which is
+// The best candidates go into the free half of the candidate store, and once
+// the CTU is ranked the rough split choices follow them before the half is
 // handed to tpz_tree with the CTU.
 module tpz_rmd
   import tpz_pkg::*;
@@ -26,6 +27,7 @@ module tpz_rmd
     StSetupRing,
     StSetupTables,
     StRun,
+    StNarrow,
     StDone
   } state_e;
 
@@ -41,6 +43,8 @@ module tpz_rmd
   logic strong_smooth;
   logic [DepthW-1:0] depth_min;
   logic [DepthW-1:0] depth_max;
+  logic rough_split;
+  logic [SplitMarginW-1:0] split_margin;
   logic [NumDepths-1:0][RmdCapW-1:0] rmd_cap;
   logic [NumDepths-1:0][RdoCountW-1:0] rdo_count;
   logic [LambdaW-1:0] lambda;
@@ -165,6 +169,8 @@ module tpz_rmd
   logic store_wr_en;
   logic [PuIdxW-1:0] store_wr_pu;
   cand_t store_wr_entry;
+  pu_t store_wr_at;
+  logic [JrmdW-1:0] store_wr_jrmd;
   logic done;
 
   tpz_rmd_score u_score (
@@ -194,6 +200,8 @@ module tpz_rmd
       .store_wr_en   (store_wr_en),
       .store_wr_pu   (store_wr_pu),
       .store_wr_entry(store_wr_entry),
+      .store_wr_at   (store_wr_at),
+      .store_wr_jrmd (store_wr_jrmd),
       .done          (done)
   );
 
@@ -226,16 +234,45 @@ module tpz_rmd
       .pair_satd (pair_satd)
   );
 
+  // Rough split choice
+  logic narrow_run;
+  logic narrow_finished;
+  logic choice_wr_en;
+  logic [NarrowPuW-1:0] choice_wr_pu;
+  narrow_e choice_wr_value;
+
+  assign narrow_run = state == StRun && done && rough_split;
+
+  tpz_rmd_narrow u_narrow (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .start          (start),
+      .depth_min      (depth_min),
+      .depth_max      (depth_max),
+      .split_margin   (split_margin),
+      .cost_wr_en     (store_wr_en),
+      .cost_wr_pu     (store_wr_at),
+      .cost_wr_jrmd   (store_wr_jrmd),
+      .run            (narrow_run),
+      .finished       (narrow_finished),
+      .choice_wr_en   (choice_wr_en),
+      .choice_wr_pu   (choice_wr_pu),
+      .choice_wr_value(choice_wr_value)
+  );
+
   tpz_rmd_cand_store u_store (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .clear     (start),
-      .clear_half(wr_half),
-      .wr_en     (store_wr_en),
-      .wr_half   (wr_half),
-      .wr_pu     (store_wr_pu),
-      .wr_entry  (store_wr_entry),
-      .cand_rd   (cand_rd)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .clear          (start),
+      .clear_half     (wr_half),
+      .wr_en          (store_wr_en),
+      .wr_half        (wr_half),
+      .wr_pu          (store_wr_pu),
+      .wr_entry       (store_wr_entry),
+      .choice_wr_en   (choice_wr_en),
+      .choice_wr_pu   (choice_wr_pu),
+      .choice_wr_value(choice_wr_value),
+      .cand_rd        (cand_rd)
   );
 
   // CTU sequencing
@@ -253,7 +290,14 @@ module tpz_rmd
         StSetupRing: state <= StSetupTables;
         StSetupTables: state <= StRun;
         StRun: begin
-          if (done) begin
+          if (done && rough_split) state <= StNarrow;
+          else if (done) begin
+            out_valid <= 1'b1;
+            state <= StDone;
+          end
+        end
+        StNarrow: begin
+          if (narrow_finished) begin
             out_valid <= 1'b1;
             state <= StDone;
           end
@@ -285,6 +329,8 @@ module tpz_rmd
       strong_smooth <= cfg.ring[desc.tag].strong_smooth;
       depth_min <= cfg.ring[desc.tag].depth_min;
       depth_max <= cfg.ring[desc.tag].depth_max;
+      rough_split <= cfg.ring[desc.tag].rough_split;
+      split_margin <= cfg.ring[desc.tag].split_margin;
       rmd_cap <= cfg.ring[desc.tag].rmd_cap;
       rdo_count <= cfg.ring[desc.tag].rdo_count;
     end

@@ -1,10 +1,13 @@
 // Double-buffered candidate store between the rough search and tpz_tree
 //
-// Each half holds one cand_t per PU of a CTU. A written bit per entry lets a
-// half be emptied in one cycle at the start of a CTU: entries the search does
-// not write read back as zero, which is a count of zero.
+// Each half holds one cand_t per PU of a CTU and the rough split choice of
+// its CUs of depths 0 to 2. A written bit per entry lets a half be emptied in
+// one cycle at the start of a CTU: entries the search does not write read
+// back as zero, which is a count of zero, and choices read back as
+// NarrowNone.
 module tpz_rmd_cand_store
   import tpz_pkg::*;
+  import tpz_rmd_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -15,6 +18,10 @@ module tpz_rmd_cand_store
     input logic               wr_half,
     input logic  [PuIdxW-1:0] wr_pu,
     input cand_t              wr_entry,
+
+    input logic                    choice_wr_en,
+    input logic    [NarrowPuW-1:0] choice_wr_pu,
+    input narrow_e                 choice_wr_value,
 
     tpz_cand_rd_if.store cand_rd
 );
@@ -37,13 +44,37 @@ module tpz_rmd_cand_store
     end
   end
 
-  // Read side
-  logic  rd_written;
-  cand_t rd_word;
+  // Rough split choices, written into the same half as the entries
+  narrow_e [1:0][NarrowPus-1:0] choices;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) rd_written <= 1'b0;
-    else if (cand_rd.en) rd_written <= written[cand_rd.half][cand_rd.pu];
+    if (!rst_n) begin
+      for (int pu = 0; pu < NarrowPus; pu++) begin
+        choices[0][pu] <= NarrowNone;
+        choices[1][pu] <= NarrowNone;
+      end
+    end else begin
+      if (clear) begin
+        for (int pu = 0; pu < NarrowPus; pu++) choices[clear_half][pu] <= NarrowNone;
+      end
+      if (choice_wr_en) choices[wr_half][choice_wr_pu] <= choice_wr_value;
+    end
+  end
+
+  // Read side
+  logic rd_written;
+  cand_t rd_word;
+  narrow_e rd_choice;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd_written <= 1'b0;
+      rd_choice  <= NarrowNone;
+    end else if (cand_rd.en) begin
+      rd_written <= written[cand_rd.half][cand_rd.pu];
+      rd_choice <= (cand_rd.pu < PuIdxW'(NarrowPus)) ?
+          choices[cand_rd.half][NarrowPuW'(cand_rd.pu)] : NarrowNone;
+    end
   end
 
   tpz_ram_1r1w #(
@@ -59,6 +90,7 @@ module tpz_rmd_cand_store
       .rd_data(rd_word)
   );
 
-  assign cand_rd.rdata = rd_written ? rd_word : '0;
+  assign cand_rd.rdata  = rd_written ? rd_word : '0;
+  assign cand_rd.narrow = rd_choice;
 
 endmodule

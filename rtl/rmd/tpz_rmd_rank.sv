@@ -39,7 +39,8 @@ module tpz_rmd_rank
     output logic               sort_has_second,
     output logic               store_wr_en,
     output logic  [PuIdxW-1:0] store_wr_pu,
-    output cand_t              store_wr_entry
+    output cand_t              store_wr_entry,
+    output logic  [ JrmdW-1:0] store_wr_jrmd
 );
 
   localparam int unsigned CountW = $clog2(MaxRmdCands + 1);
@@ -201,7 +202,8 @@ module tpz_rmd_rank
       .insert_cost(insert_cost),
       .insert_mode(insert_mode),
       .count      (sort_count),
-      .modes      (sort_modes)
+      .modes      (sort_modes),
+      .lead_cost  (store_wr_jrmd)
   );
 
   // The sorted list is complete one cycle after the PU's last insert

@@ -41,6 +41,8 @@ module tpz_rmd_score
     output logic               store_wr_en,
     output logic  [PuIdxW-1:0] store_wr_pu,
     output cand_t              store_wr_entry,
+    output pu_t                store_wr_at,
+    output logic  [ JrmdW-1:0] store_wr_jrmd,
 
     output logic done
 );
@@ -467,7 +469,10 @@ module tpz_rmd_score
       .sort_has_second(sort_has_second),
       .store_wr_en    (store_wr_en),
       .store_wr_pu    (store_wr_pu),
-      .store_wr_entry (store_wr_entry)
+      .store_wr_entry (store_wr_entry),
+      .store_wr_jrmd  (store_wr_jrmd)
   );
+
+  assign store_wr_at = sorting;
 
 endmodule

@@ -18,7 +18,8 @@ module tpz_rmd_sort
     input mode_t [1:0]            insert_mode,
 
     output logic  [     CountW-1:0] count,
-    output mode_t [MaxRdoCands-1:0] modes
+    output mode_t [MaxRdoCands-1:0] modes,
+    output logic  [      JrmdW-1:0] lead_cost
 );
 
   localparam int unsigned Items = MaxRdoCands + 2;
@@ -86,5 +87,7 @@ module tpz_rmd_sort
       end
     end
   end
+
+  assign lead_cost = costs[0];
 
 endmodule

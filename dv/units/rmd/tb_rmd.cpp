@@ -37,6 +37,8 @@ struct PictureSpec {
   int qp = 22;
   int bank = 0;
   bool strong = false;
+  bool rough_split = true;
+  int split_margin = 2;
   int depth_min = 0, depth_max = 4;
   std::array<int, 5> cap = {10, 10, 10, 10, 10};
   std::array<int, 5> count = {2, 3, 3, 3, 2};
@@ -168,6 +170,9 @@ class RmdBench : public UnitBench<Vtpz_rmd_tb, RmdBench> {
   int pending_pu_ = -1;
   int entries_checked_ = 0;
   int mismatched_pus_ = 0;
+  int mismatched_choices_ = 0;
+  std::array<int, 3> choices_seen_{};
+  int large_cu_choices_ = 0;
   int strong_blocks_ = 0;
   uint64_t progress_cycle_ = 0;
 };
@@ -192,6 +197,8 @@ void RmdBench::reset() {
     dut_->cfg_depth_min = spec.depth_min;
     dut_->cfg_depth_max = spec.depth_max;
     dut_->cfg_strong_smooth = spec.strong;
+    dut_->cfg_rough_split = spec.rough_split;
+    dut_->cfg_split_margin = spec.split_margin;
     uint32_t caps = 0, counts = 0;
     for (int depth = 0; depth < 5; ++depth) {
       caps |= uint32_t(spec.cap[depth]) << (4 * depth);
@@ -209,8 +216,21 @@ void RmdBench::reset() {
 }
 
 void RmdBench::check_entry(const CtuJob& ctu, int pu_index) {
-  const tpz::RoughPu& pu = pictures_[ctu.picture].expected[ctu.ctu_y * pictures_[ctu.picture].ctus_wide + ctu.ctu_x]
-                               .pus[pu_index];
+  const tpz::RoughCtu& expected =
+      pictures_[ctu.picture].expected[ctu.ctu_y * pictures_[ctu.picture].ctus_wide + ctu.ctu_x];
+  const tpz::RoughPu& pu = expected.pus[pu_index];
+
+  // Rough split choice, read with the entry
+  const int narrow = int(dut_->cand_narrow);
+  const int expected_narrow = pu_index < int(expected.narrow.size()) ? int(expected.narrow[pu_index]) : 0;
+  if (narrow >= 0 && narrow < 3) ++choices_seen_[narrow];
+  if (narrow != 0 && pu_index < 5) ++large_cu_choices_;
+  if (narrow != expected_narrow) {
+    ++mismatched_choices_;
+    error("CTU (%d,%d) of picture %d, PU %d (depth %d): expected rough split choice %d, seen %d (B %llu)", ctu.ctu_x,
+          ctu.ctu_y, ctu.picture, pu_index, pu.depth, expected_narrow, narrow, (unsigned long long)pu.best_cost);
+  }
+
   const int count = dut_->cand_count;
   int modes[3];
   for (int k = 0; k < 3; ++k) modes[k] = int((dut_->cand_mode >> (6 * k)) & 0x3f);
@@ -287,13 +307,13 @@ void RmdBench::monitor() {
       }
       slot_owner_[ctu.slot] = -1;
 
-      // Read every searched PU in a shuffled order
+      // Read every searched PU and every CU of depths 0 to 2 in a shuffled order
       reading_ = int(next_out_);
       reading_half_ = dut_->out_half;
       to_read_.clear();
       const tpz::RoughCtu& expected = owner.expected[ctu.ctu_y * owner.ctus_wide + ctu.ctu_x];
       for (int index = 0; index < tpz::kNumPus; ++index)
-        if (expected.pus[index].searched) to_read_.push_back(index);
+        if (expected.pus[index].searched || index < int(expected.narrow.size())) to_read_.push_back(index);
       std::shuffle(to_read_.begin(), to_read_.end(), rng_);
       read_next_ = 0;
       ++next_out_;
@@ -347,7 +367,9 @@ void RmdBench::drive() {
 bool RmdBench::run(const TestSpec& spec) {
   spec_ = &spec;
   start_test(spec.name, spec.seed);
-  entries_checked_ = mismatched_pus_ = strong_blocks_ = 0;
+  entries_checked_ = mismatched_pus_ = mismatched_choices_ = strong_blocks_ = 0;
+  choices_seen_ = {};
+  large_cu_choices_ = 0;
 
   // Pictures and the model's expected store contents
   pictures_.clear();
@@ -365,6 +387,8 @@ bool RmdBench::run(const TestSpec& spec) {
     cfg.depth_min = picture_spec.depth_min;
     cfg.depth_max = picture_spec.depth_max;
     cfg.strong_smooth = picture_spec.strong;
+    cfg.rough_split = picture_spec.rough_split;
+    cfg.split_margin = picture_spec.split_margin;
     cfg.rmd_cap = picture_spec.cap;
     cfg.rdo_count = picture_spec.count;
     picture.expected = tpz::rough_search_picture(cfg, tables_[picture_spec.bank], picture.luma);
@@ -467,6 +491,10 @@ bool RmdBench::run(const TestSpec& spec) {
   std::printf("INFO %s: %zu CTUs, %d entries read, %d PUs mismatched, %d 32x32 blocks strong-smoothed, %llu cycles\n",
               spec.name.c_str(), ctus_.size(), entries_checked_, mismatched_pus_, strong_blocks_,
               (unsigned long long)(cycle_ - start));
+  std::printf("INFO %s: rough split choices read: %d none, %d unsplit, %d split (%d of 64x64 and 32x32 CUs), %d "
+              "mismatched\n",
+              spec.name.c_str(), choices_seen_[0], choices_seen_[1], choices_seen_[2], large_cu_choices_,
+              mismatched_choices_);
   if (!latency.empty()) {
     std::sort(latency.begin(), latency.end());
     std::printf("INFO %s: CTU in to out %llu to %llu cycles\n", spec.name.c_str(),
@@ -547,6 +575,23 @@ std::vector<TestSpec> test_list() {
   TestSpec* reset = add("reset_mid_picture", 14, {picture(5, 200, 120, false, 22, 0, 4, false, C::kTexture)});
   reset->reset_after_ctus = 2;
   reset->out_stall_percent = 20;
+
+  // Rough split choice: margins, off, and depth ranges without a narrowed CU
+  for (int margin : {0, 7, 15}) {
+    PictureSpec narrow = picture(margin % 10, 200, 120, margin % 2 != 0, 27, 0, 4, false, C::kMixed);
+    narrow.split_margin = margin;
+    add("rough_split_margin_" + std::to_string(margin), 20 + margin, {narrow});
+  }
+  PictureSpec shallow = picture(6, 200, 120, false, 32, 1, 2, false, C::kMixed);
+  shallow.split_margin = 4;
+  add("rough_split_depth_1_2", 40, {shallow});
+  PictureSpec off = picture(7, 200, 120, false, 22, 0, 4, false, C::kMixed);
+  off.rough_split = false;
+  off.split_margin = 15;
+  add("rough_split_off", 41, {off, picture(8, 128, 64, true, 30, 0, 3, false, C::kTexture)});
+  add("rough_split_no_narrowed_cu", 42,
+      {picture(0, 128, 128, false, 22, 0, 0, false, C::kTexture), picture(1, 128, 64, false, 22, 2, 2, false, C::kMixed),
+       picture(2, 200, 120, true, 27, 3, 4, false, C::kTexture)});
 
   PictureSpec full = picture(4, 256, 128, true, 22, 0, 4, true, C::kMixed);
   full.cap = {10, 10, 10, 10, 10};

@@ -6,18 +6,20 @@ module tpz_rmd_tb
     input logic rst_n,
 
     // Ring entry write
-    input logic                                cfg_write,
-    input tag_t                                cfg_tag,
-    input logic [   WidthW-1:0]                cfg_width,
-    input logic [  HeightW-1:0]                cfg_height,
-    input logic                                cfg_bit_depth_10,
-    input logic                                cfg_bank,
-    input qp_t                                 cfg_qp,
-    input logic [   DepthW-1:0]                cfg_depth_min,
-    input logic [   DepthW-1:0]                cfg_depth_max,
-    input logic                                cfg_strong_smooth,
-    input logic [NumDepths-1:0][  RmdCapW-1:0] cfg_rmd_cap,
-    input logic [NumDepths-1:0][RdoCountW-1:0] cfg_rdo_count,
+    input logic                                   cfg_write,
+    input tag_t                                   cfg_tag,
+    input logic [      WidthW-1:0]                cfg_width,
+    input logic [     HeightW-1:0]                cfg_height,
+    input logic                                   cfg_bit_depth_10,
+    input logic                                   cfg_bank,
+    input qp_t                                    cfg_qp,
+    input logic [      DepthW-1:0]                cfg_depth_min,
+    input logic [      DepthW-1:0]                cfg_depth_max,
+    input logic                                   cfg_strong_smooth,
+    input logic                                   cfg_rough_split,
+    input logic [SplitMarginW-1:0]                cfg_split_margin,
+    input logic [   NumDepths-1:0][  RmdCapW-1:0] cfg_rmd_cap,
+    input logic [   NumDepths-1:0][RdoCountW-1:0] cfg_rdo_count,
 
     // Rate table write: field 0 LAMBDA_RDO, 1 LAMBDA_RMD, 2 COST
     input logic                  table_write,
@@ -58,12 +60,13 @@ module tpz_rmd_tb
     output logic                 out_half,
 
     // Candidate store reads
-    input  logic               cand_en,
-    input  logic               cand_half,
-    input  logic  [PuIdxW-1:0] cand_pu,
-    input  logic               cand_release,
-    output logic  [       1:0] cand_count,
-    output mode_t [       2:0] cand_mode
+    input  logic                 cand_en,
+    input  logic                 cand_half,
+    input  logic    [PuIdxW-1:0] cand_pu,
+    input  logic                 cand_release,
+    output logic    [       1:0] cand_count,
+    output mode_t   [       2:0] cand_mode,
+    output narrow_e              cand_narrow
 );
 
   tpz_cfg_if cfg ();
@@ -91,6 +94,8 @@ module tpz_rmd_tb
     entry.depth_max = cfg_depth_max;
     entry.tu_split = 1'b1;
     entry.strong_smooth = cfg_strong_smooth;
+    entry.rough_split = cfg_rough_split;
+    entry.split_margin = cfg_split_margin;
     entry.rmd_cap = cfg_rmd_cap;
     entry.rdo_count = cfg_rdo_count;
     entry.guard_split = GuardReset;
@@ -149,6 +154,7 @@ module tpz_rmd_tb
   assign cand_rd.release_valid = cand_release;
   assign cand_count = cand_rd.rdata.count;
   assign cand_mode = cand_rd.rdata.mode;
+  assign cand_narrow = cand_rd.narrow;
 
   tpz_rmd u_rmd (
       .clk    (clk),

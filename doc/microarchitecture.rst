@@ -90,7 +90,9 @@ tpz_rmd writes its candidate lists into one half of a double-buffered store
 and hands the half to tpz_tree with the CTU. PU ``k`` in z-scan order at depth
 ``d`` has index ``{0, 1, 5, 21, 85}[d] + k``. tpz_tree reads entries with data
 one cycle later and releases the half with one pulse when it has finished the
-CTU's reads. rmd writes the next CTU into the other half meanwhile.
+CTU's reads. rmd writes the next CTU into the other half meanwhile. A read of
+PU index 0 to 20 also returns the rough split choice of that CU on ``narrow``
+with the data, and every other read returns ``NarrowNone``.
 
 Rough search
 ------------
@@ -233,25 +235,55 @@ so 4x4 PUs follow one per six cycles. Starting one every five cycles would
 need room for three PUs in flight, because a PU is written six cycles after
 its last beat.
 
+Rough split choice
+~~~~~~~~~~~~~~~~~~
+
+tpz_rmd_narrow keeps ``B`` of every searched PU of depths 0 to 3 in flops (85
+entries of 29 bits), taken from the sorter's lowest cost as the PU is written
+and doubled at depths 0 and 1. The four 4x4 PUs of an 8x8 CU are written one
+after the other, so we add them up in an accumulator, and one cycle after the
+fourth the sum replaces the CU's depth-3 entry when it is lower. That entry is
+then ``T`` of the 8x8 CU.
+
+When the CTU's last PU is written and ``ROUGH_SPLIT`` is set, a pass climbs
+from the deepest narrowed depth (``DEPTH_MAX - 1``, at most 2) to
+``DEPTH_MIN``. It issues one CU a cycle in z-scan order into five stages. The
+first reads the CU's entry and its four children's, the next two add the
+children, the fourth takes the cheaper side and the difference, and the fifth
+forms ``SPLIT_MARGIN`` times the cheaper side from four shifted terms. The
+last stage compares that product with 16 times the difference, which is the
+rule of the specification rearranged so that only the cheaper side is
+multiplied. It then writes ``T``, the cheaper side, over the CU's ``B`` and
+the choice into the CTU's half of the candidate store. A depth starts once the
+one below it has drained, because its CUs read the ``T`` just written. A CU
+that was not searched passes as an empty slot and keeps ``NarrowNone``.
+
+Each half of the store holds 21 choices, reset to ``NarrowNone`` when the
+half is cleared at the start of a CTU. With ``ROUGH_SPLIT`` clear the pass does
+not run. Otherwise it adds the CUs of the narrowed depths, five cycles per
+depth and one more to the CTU: 37 cycles when depths 0 to 2 are narrowed, 22
+for depth 2 alone and one cycle when no CU is narrowed.
+
 Cycles per CTU
 ~~~~~~~~~~~~~~
 
 ``make test-rmd`` reports the cycles from taking a CTU to handing it over on
-its pictures, with every list at its cap of 10:
+its pictures, with every list at its cap of 10 and ``ROUGH_SPLIT`` set:
 
 ======================  ==================  ==============
 Depths searched         Test                Cycles per CTU
 ======================  ==================  ==============
-0 and 1                 ``depth_0_1_bd8``   2,628
-1 and 2                 ``depth_1_2_*``     2,618
-2 and 3                 ``depth_2_3_*``     2,623
-3 and 4                 ``depth_3_4_bd10``  2,890
-0 to 4                  ``depth_0_4_*``     6,763
+0 and 1                 ``depth_0_1_bd8``   2,635
+1 and 2                 ``depth_1_2_*``     2,628
+2 and 3                 ``depth_2_3_*``     2,645
+3 and 4                 ``depth_3_4_bd10``  2,891
+0 to 4                  ``depth_0_4_*``     6,800
 ======================  ==================  ==============
 
 Every two-depth range predicts for 2,560 cycles. Depths 3 and 4 add about one
 idle cycle for each of their 320 PUs, while the list of the PU just taken is
-built, and the other ranges add less than 70 cycles. With lists of ten the
+built, and the other ranges add less than 70 cycles before the rough split
+pass. With lists of ten the
 count is the same on every CTU of these tests, because neither the reads nor
 the lists make a PU wait.
 

@@ -3,9 +3,9 @@
 // We keep the best rough cost B of every searched PU of depths 0 to 3 as the
 // ranker writes it, and fold the NxN sum of each 8x8 CU into its depth-3 entry
 // as soon as its fourth 4x4 PU is ranked. Once the CTU is ranked, a short pass
-// climbs from depth 2 to depth 0, one CU per cycle through a five-stage
-// pipeline, writing each narrowed CU's tree cost T over its B and its choice
-// into the candidate store. A depth waits for the one below it to drain.
+// climbs through the narrowed depths, one CU per cycle through a five-stage
+// pipeline, and writes each narrowed CU's tree cost T over its B and its
+// choice into the candidate store. A depth waits for the one below it to drain.
 module tpz_rmd_narrow
   import tpz_pkg::*;
   import tpz_rmd_pkg::*;
@@ -106,7 +106,7 @@ module tpz_rmd_narrow
   logic [1:0] first_depth;
   logic draining;
 
-  assign has_work = depth_max != '0 && depth_min < depth_max && depth_min <= 3'd2;
+  assign has_work = depth_min < depth_max && depth_min <= 3'd2;
   assign first_depth = depth_max > 3'd2 ? 2'd2 : 2'(depth_max - 3'd1);
   assign last_node = depth == 2'd2 ? 4'd15 : (depth == 2'd1 ? 4'd3 : 4'd0);
   assign issue = pass == PassIssue;

@@ -71,7 +71,7 @@ module tpz_ctl_formal
   logic [31:0] old_word;
   logic [31:0] new_word;
 
-  // Shadow fields that the push checks read
+  // Shadow fields that the push checks read, and PIC_SEARCH whole
   logic [PicIdW-1:0] pic_id;
   logic [WidthW-1:0] width;
   logic [HeightW-1:0] height;
@@ -86,6 +86,11 @@ module tpz_ctl_formal
   logic [15:0] stride_c;
   logic [2:0] depth_min;
   logic [2:0] depth_max;
+  logic tu_split;
+  logic strong_smooth;
+  logic rough_split;
+  logic [3:0] split_margin;
+  logic [31:0] search_word;
   logic [4:0][3:0] rmd_cap;
   logic [4:0][1:0] rdo_count;
   logic [15:0] guard_split;
@@ -136,11 +141,24 @@ module tpz_ctl_formal
 
   // APB writes
   assign access = rst_n && psel && penable;
-  assign word = {paddr[11:2], 2'b00};
+  assign word   = {paddr[11:2], 2'b00};
 
   always_comb begin
     for (int unsigned lane = 0; lane < 4; lane++) strobe_mask[8*lane+:8] = {8{pstrb[lane]}};
   end
+
+  assign search_word = {
+    16'd0,
+    split_margin,
+    1'b0,
+    rough_split,
+    strong_smooth,
+    tu_split,
+    1'b0,
+    depth_max,
+    1'b0,
+    depth_min
+  };
 
   // Register words as the model holds them, with the write merged in
   always_comb begin
@@ -153,7 +171,7 @@ module tpz_ctl_formal
       12'h058: old_word = 32'(base_cb_low);
       12'h060: old_word = 32'(base_cr_low);
       12'h068: old_word = {stride_c, stride_y};
-      12'h06C: old_word = {25'd0, depth_max, 1'b0, depth_min};
+      12'h06C: old_word = search_word;
       12'h070: old_word = {12'd0, rmd_cap};
       12'h074: old_word = {22'd0, rdo_count};
       12'h078: old_word = {guard_fallback, guard_split};
@@ -161,7 +179,7 @@ module tpz_ctl_formal
     endcase
   end
 
-  assign written = access && pwrite ? pwdata & strobe_mask : '0;
+  assign written  = access && pwrite ? pwdata & strobe_mask : '0;
   assign new_word = (old_word & ~strobe_mask) | written;
 
   always_ff @(posedge clk) begin
@@ -180,6 +198,10 @@ module tpz_ctl_formal
       stride_c <= '0;
       depth_min <= 3'd0;
       depth_max <= 3'd4;
+      tu_split <= 1'b1;
+      strong_smooth <= 1'b0;
+      rough_split <= 1'b1;
+      split_margin <= 4'd2;
       rmd_cap <= 20'hAAAAA;
       rdo_count <= 10'h2FE;
       guard_split <= 16'd2600;
@@ -207,6 +229,10 @@ module tpz_ctl_formal
         12'h06C: begin
           depth_min <= new_word[2:0];
           depth_max <= new_word[6:4];
+          tu_split <= new_word[8];
+          strong_smooth <= new_word[9];
+          rough_split <= new_word[10];
+          split_margin <= new_word[15:12];
         end
         12'h070: rmd_cap <= new_word[19:0];
         12'h074: rdo_count <= new_word[9:0];
@@ -336,6 +362,8 @@ module tpz_ctl_formal
       assert (dut.shadow.base_cr[AlignW-1:0] == base_cr_low);
       assert (dut.shadow.stride_y == stride_y && dut.shadow.stride_c == stride_c);
       assert (dut.shadow.depth_min == depth_min && dut.shadow.depth_max == depth_max);
+      assert (dut.shadow.tu_split == tu_split && dut.shadow.strong_smooth == strong_smooth);
+      assert (dut.shadow.rough_split == rough_split && dut.shadow.split_margin == split_margin);
       assert (dut.shadow.rmd_cap == rmd_cap && dut.shadow.rdo_count == rdo_count);
       assert (dut.shadow.guard_split == guard_split && dut.shadow.guard_fallback == guard_fallback);
 
@@ -357,6 +385,7 @@ module tpz_ctl_formal
         assert (prdata == {20'd0, 4'(live_count), 1'b0, 3'(count), 3'd0, live == '0});
       end
       if (access && !pwrite && word == 12'h018) assert (prdata == {29'd0, last_reason});
+      if (access && !pwrite && word == 12'h06C) assert (prdata == search_word);
     end
   end
 `endif

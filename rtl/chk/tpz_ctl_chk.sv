@@ -242,6 +242,11 @@ module tpz_ctl_chk
   logic [15:0] model_stride_c;
   logic [2:0] model_depth_min;
   logic [2:0] model_depth_max;
+  logic model_tu_split;
+  logic model_strong_smooth;
+  logic model_rough_split;
+  logic [3:0] model_split_margin;
+  logic [31:0] model_search;
   logic [4:0][3:0] model_rmd_cap;
   logic [4:0][1:0] model_rdo_count;
   logic [15:0] model_guard_split;
@@ -276,7 +281,7 @@ module tpz_ctl_chk
       AddrBaseCbLo: old_word = 32'(model_base_cb);
       AddrBaseCrLo: old_word = 32'(model_base_cr);
       AddrStride: old_word = {model_stride_c, model_stride_y};
-      AddrPicSearch: old_word = {25'd0, model_depth_max, 1'b0, model_depth_min};
+      AddrPicSearch: old_word = model_search;
       AddrPicRmdCap: old_word = {12'd0, model_rmd_cap};
       AddrPicRdoCount: old_word = {22'd0, model_rdo_count};
       AddrPicGuard: old_word = {model_guard_fallback, model_guard_split};
@@ -289,7 +294,21 @@ module tpz_ctl_chk
   assign push = access && pwrite && word == AddrCtrl && written[0];
   assign status_clear = access && pwrite && word == AddrIrqStatus;
 
-  // Only the fields that the push checks read are kept
+  // PIC_SEARCH as firmware reads it back
+  assign model_search = {
+    16'd0,
+    model_split_margin,
+    1'b0,
+    model_rough_split,
+    model_strong_smooth,
+    model_tu_split,
+    1'b0,
+    model_depth_max,
+    1'b0,
+    model_depth_min
+  };
+
+  // Only the fields that the push checks read are kept, and PIC_SEARCH whole
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       model_pic_id <= '0;
@@ -306,6 +325,10 @@ module tpz_ctl_chk
       model_stride_c <= '0;
       model_depth_min <= 3'd0;
       model_depth_max <= 3'd4;
+      model_tu_split <= 1'b1;
+      model_strong_smooth <= 1'b0;
+      model_rough_split <= 1'b1;
+      model_split_margin <= 4'd2;
       model_rmd_cap <= 20'hAAAAA;
       model_rdo_count <= 10'h2FE;
       model_guard_split <= 16'd2600;
@@ -333,6 +356,10 @@ module tpz_ctl_chk
         AddrPicSearch: begin
           model_depth_min <= new_word[2:0];
           model_depth_max <= new_word[6:4];
+          model_tu_split <= new_word[8];
+          model_strong_smooth <= new_word[9];
+          model_rough_split <= new_word[10];
+          model_split_margin <= new_word[15:12];
         end
         AddrPicRmdCap: model_rmd_cap <= new_word[19:0];
         AddrPicRdoCount: model_rdo_count <= new_word[9:0];
@@ -404,6 +431,10 @@ module tpz_ctl_chk
     if (!rst_n) last_reason <= '0;
     else if (push && reason != '0) last_reason <= reason;
   end
+
+  pic_search_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(access && !pwrite && word == AddrPicSearch) || prdata == model_search);
 
   push_request_decoded :
   assert property (@(posedge clk) disable iff (!rst_n) push_request == push);

@@ -76,6 +76,8 @@ module tpz_ctl
   localparam int unsigned SearchDepthMaxLsb = 4;
   localparam int unsigned SearchTuSplitBit = 8;
   localparam int unsigned SearchStrongSmoothBit = 9;
+  localparam int unsigned SearchRoughSplitBit = 10;
+  localparam int unsigned SearchSplitMarginLsb = 12;
   localparam int unsigned RmdCapFieldsW = NumDepths * RmdCapW;
   localparam int unsigned RdoCountFieldsW = NumDepths * RdoCountW;
   localparam int unsigned GuardFallbackLsb = 16;
@@ -90,6 +92,7 @@ module tpz_ctl
   // Search settings out of reset
   localparam logic [DepthW-1:0] ResetDepthMin = 3'd0;
   localparam logic [DepthW-1:0] ResetDepthMax = 3'd4;
+  localparam logic [SplitMarginW-1:0] ResetSplitMargin = 4'd2;
   localparam logic [NumDepths-1:0][RmdCapW-1:0] ResetRmdCap = {NumDepths{4'd10}};
   localparam logic [NumDepths-1:0][RdoCountW-1:0] ResetRdoCount = {2'd2, 2'd3, 2'd3, 2'd3, 2'd2};
   localparam logic [GuardW-1:0] ResetGuardSplit = 16'd2600;
@@ -228,6 +231,8 @@ module tpz_ctl
         reg_rdata[SearchDepthMaxLsb+:DepthW] = shadow.depth_max;
         reg_rdata[SearchTuSplitBit] = shadow.tu_split;
         reg_rdata[SearchStrongSmoothBit] = shadow.strong_smooth;
+        reg_rdata[SearchRoughSplitBit] = shadow.rough_split;
+        reg_rdata[SearchSplitMarginLsb+:SplitMarginW] = shadow.split_margin;
       end
       AddrPicRmdCap: reg_rdata[RmdCapFieldsW-1:0] = shadow.rmd_cap;
       AddrPicRdoCount: reg_rdata[RdoCountFieldsW-1:0] = shadow.rdo_count;
@@ -246,6 +251,8 @@ module tpz_ctl
       shadow.depth_min <= ResetDepthMin;
       shadow.depth_max <= ResetDepthMax;
       shadow.tu_split <= 1'b1;
+      shadow.rough_split <= 1'b1;
+      shadow.split_margin <= ResetSplitMargin;
       shadow.rmd_cap <= ResetRmdCap;
       shadow.rdo_count <= ResetRdoCount;
       shadow.guard_split <= ResetGuardSplit;
@@ -282,6 +289,8 @@ module tpz_ctl
           shadow.depth_max <= merged[SearchDepthMaxLsb+:DepthW];
           shadow.tu_split <= merged[SearchTuSplitBit];
           shadow.strong_smooth <= merged[SearchStrongSmoothBit];
+          shadow.rough_split <= merged[SearchRoughSplitBit];
+          shadow.split_margin <= merged[SearchSplitMarginLsb+:SplitMarginW];
         end
         AddrPicRmdCap: shadow.rmd_cap <= merged[RmdCapFieldsW-1:0];
         AddrPicRdoCount: shadow.rdo_count <= merged[RdoCountFieldsW-1:0];

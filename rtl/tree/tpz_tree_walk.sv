@@ -1,12 +1,13 @@
 // CU quadtree walk of one CTU with a per-depth stack, in post-order.
 // On entering a CU we admit its work against the guard limits with the
-// reserve of the rest of the CTU, read its candidate entries and count its
-// nominal cost, exactly as the pre-order walk would. Its children are decided
-// first, then its unsplit hypotheses are evaluated, and the split decision
-// either keeps the children or finalizes the unsplit winner over them. A CU
-// that explores no split is handed to the evaluation and kept by a record of
-// its own, so the walk enters the next CU while it is still evaluated. A CU
-// entered before the finalize ahead of it is done takes its list address then.
+// reserve of the rest of the CTU and its rough split choice, read its
+// candidate entries and count its nominal cost, exactly as the pre-order walk
+// would. Its children are decided first, then its unsplit hypotheses are
+// evaluated, and the split decision either keeps the children or finalizes
+// the unsplit winner over them. A CU that explores no split is handed to the
+// evaluation and kept by a record of its own, so the walk enters the next CU
+// while it is still evaluated. A CU entered before the finalize ahead of it is
+// done takes its list address then.
 module tpz_tree_walk
   import tpz_pkg::*;
   import tpz_tree_pkg::*;
@@ -178,8 +179,12 @@ module tpz_tree_walk
   logic enter_nxn_any;
   logic enter_nxn;
   logic enter_hyp;
+  logic enter_may_split;
   logic enter_explore;
   logic enter_side;
+  logic narrow_ok;
+  logic narrow_unsplit;
+  logic narrow_split;
   logic fallback_now;
   logic split_try;
   logic split_now;
@@ -188,70 +193,37 @@ module tpz_tree_walk
   assign enter_nxn_any = enter_inside && depth == 2'd3 && depth_max == 3'd4;
   assign enter_nxn = enter_nxn_any && !(fallback_now && enter_2n);
   assign enter_hyp = enter_2n || enter_nxn_any;
-  assign enter_explore = !enter_inside || (depth != 2'd3 && 3'(depth) < depth_max);
-  assign enter_side = enter_hyp && enter_explore && !side_open;
-  assign split_try = tu_split && enter_2n && !enter_nxn_any;
+  assign enter_may_split = !enter_inside || (depth != 2'd3 && 3'(depth) < depth_max);
+  assign enter_explore = enter_may_split && !narrow_unsplit;
+  assign enter_side = enter_hyp && enter_explore && !narrow_split && !side_open;
+  assign split_try = tu_split && enter_2n && !enter_nxn_any && !narrow_split;
 
-  // Reserve of a CU: what the fallback walk charges for it, summed over the
-  // CUs it codes. n(e) counts the CUs of depth e inside the picture part of
-  // the CU, and every CU of depth min(DEPTH_MIN, 3) or deeper that is inside
-  // and not within another such CU is coded.
-  logic [1:0] leaf_depth;
-  logic nxn_leaf;
-
-  assign leaf_depth = depth_min >= 3'd3 ? 2'd3 : depth_min[1:0];
-  assign nxn_leaf   = depth_min == 3'd4;
-
-  function automatic logic [1:0][NomW-1:0] reserve(
-      input logic [3:0] x4, input logic [3:0] y4, input logic [1:0] cu_depth,
-      input logic [5:0] cols4, input logic [5:0] rows4, input logic [1:0] min_depth,
-      input logic nxn_only);
-    logic [5:0] span;
-    logic [5:0] width;
-    logic [5:0] height;
-    logic [3:0][6:0] fits;
-    logic [3:0][6:0] leaves;
-    nom_t sum_chain;
-    nom_t sum_beats;
-    span   = 6'd16 >> cu_depth;
-    width  = cols4 <= {2'b00, x4} ? '0 : cols4 - {2'b00, x4};
-    height = rows4 <= {2'b00, y4} ? '0 : rows4 - {2'b00, y4};
-    if (width > span) width = span;
-    if (height > span) height = span;
-    for (int e = 0; e < 4; e++) begin
-      fits[e] = 7'(4'(width >> (4 - e))) * 7'(4'(height >> (4 - e)));
-    end
-    sum_chain = '0;
-    sum_beats = '0;
-    for (int e = 0; e < 4; e++) begin
-      leaves[e] = '0;
-      if (2'(e) >= min_depth) begin
-        leaves[e] = fits[e];
-        if (e > 0 && 2'(e - 1) >= min_depth) leaves[e] = fits[e] - (fits[e-1] << 2);
-      end
-      sum_chain = sum_chain + NomW'(leaves[e]) * (e == 3 && nxn_only ? NxnFallbackChain
-          : FallbackChain[e]);
-      sum_beats = sum_beats + NomW'(leaves[e]) * FallbackBeats[e];
-    end
-    return {sum_beats, sum_chain};
-  endfunction
+  // Rough split choice, read with the CU's 2Nx2N entry in the cycle before
+  // entry. A CU narrowed to its split codes no unsplit hypothesis, so it is
+  // admitted on its children's reserves alone and otherwise walked like a CU
+  // without one.
+  assign narrow_ok = enter_2n && enter_may_split;
+  assign narrow_unsplit = narrow_ok && cand_rd.narrow == NarrowUnsplit;
+  assign narrow_split = narrow_ok && cand_rd.narrow == NarrowSplit;
 
   // Reserve of the next CU, registered on the way into it
   logic [3:0] next_x4;
   logic [3:0] next_y4;
   logic [1:0] next_depth;
-  logic [1:0][NomW-1:0] next_reserve;
   nom_t enter_res_chain;
   nom_t enter_res_beats;
 
-  assign next_reserve = reserve(
-      next_x4, next_y4, next_depth, luma_cols4, luma_rows4, leaf_depth, nxn_leaf
+  tpz_tree_reserve u_reserve (
+      .clk       (clk),
+      .x4        (next_x4),
+      .y4        (next_y4),
+      .depth     (next_depth),
+      .luma_cols4(luma_cols4),
+      .luma_rows4(luma_rows4),
+      .depth_min (depth_min),
+      .chain     (enter_res_chain),
+      .beats     (enter_res_beats)
   );
-
-  always_ff @(posedge clk) begin
-    enter_res_chain <= next_reserve[0];
-    enter_res_beats <= next_reserve[1];
-  end
 
   // Admission on entry. The rest of the CTU after this CU is what its parent
   // still holds in reserve less the CU's own reserve.
@@ -286,20 +258,26 @@ module tpz_tree_walk
         fb_beats = NxnFallbackBeats;
       end
     end
+    if (narrow_split) begin
+      full_chain = '0;
+      full_beats = '0;
+    end
     kids_chain = depth == 2'd3 ? '0 : FallbackChain[depth+2'd1] << 2;
     kids_beats = depth == 2'd3 ? '0 : FallbackBeats[depth+2'd1] << 2;
   end
 
   function automatic logic admit(input nom_t now_chain, input nom_t now_beats, input nom_t chain,
                                  input nom_t beats_cost, input nom_t kids_c, input nom_t kids_b,
-                                 input logic explore, input logic side, input nom_t left_chain,
-                                 input nom_t left_beats, input logic [GuardW-1:0] limit);
+                                 input logic explore, input logic side, input logic decide,
+                                 input nom_t left_chain, input nom_t left_beats,
+                                 input logic [GuardW-1:0] limit);
     nom_t total_chain;
     nom_t total_beats;
     total_chain = chain;
     total_beats = beats_cost;
     if (explore) begin
-      total_chain = (side ? (chain > kids_c ? chain : kids_c) : chain + kids_c) + DecisionCost;
+      total_chain = (side ? (chain > kids_c ? chain : kids_c) : chain + kids_c)
+          + (decide ? DecisionCost : '0);
       total_beats = beats_cost + kids_b;
     end
     return now_chain + total_chain + left_chain <= NomW'(limit)
@@ -315,6 +293,7 @@ module tpz_tree_walk
       kids_beats,
       enter_explore,
       enter_side,
+      !narrow_split,
       rest_chain,
       rest_beats,
       guard_fallback
@@ -328,22 +307,42 @@ module tpz_tree_walk
       kids_beats,
       enter_explore,
       enter_side,
+      1'b1,
       rest_chain,
       rest_beats,
       guard_split
   );
 
   // Candidate reads: the 2Nx2N PU, then the four NxN PUs, one a cycle from
-  // the entry cycle on
+  // the entry cycle on. The 2Nx2N PU of a CU above 8x8 is read once more in
+  // the cycle before entry for its rough split choice.
   logic [PuIdxW-1:0] read_pu;
   logic [2:0] fetch_index;
   logic read_en;
   logic read_last;
+  logic pre_read;
+  logic [3:0] read_x4;
+  logic [3:0] read_y4;
+  logic [1:0] read_depth;
+
+  always_comb begin
+    case (state)
+      StIdle:   pre_read = start;
+      StCost:   pre_read = cur.explore;
+      StReturn: pre_read = depth != 2'd0 && frame[depth-2'd1].child != 2'd3;
+      default:  pre_read = 1'b0;
+    endcase
+    pre_read &= next_depth != 2'd3;
+  end
+
+  assign read_x4 = pre_read ? next_x4 : cur.x4;
+  assign read_y4 = pre_read ? next_y4 : cur.y4;
+  assign read_depth = pre_read ? next_depth : depth;
 
   assign read_last = read_index == (cur.has_nxn ? 3'd4 : 3'd0) || (!cur.has_2n && read_index == 3'd4);
-  assign read_en = (state == StEnter && !enter_outside && enter_hyp)
+  assign read_en = pre_read || (state == StEnter && !enter_outside && enter_hyp)
       || (state == StReadWait && !read_last);
-  assign fetch_index = state == StReadWait ? read_index + 3'd1
+  assign fetch_index = pre_read ? 3'd0 : state == StReadWait ? read_index + 3'd1
       : state == StEnter ? (enter_2n ? 3'd0 : 3'd1) : read_index;
 
   always_comb begin
@@ -351,8 +350,8 @@ module tpz_tree_walk
     logic [1:0] pu_index;
     pu_index = '0;
     if (fetch_index == 3'd0) begin
-      z = zscan(cur.x4, cur.y4);
-      case (depth)
+      z = zscan(read_x4, read_y4);
+      case (read_depth)
         2'd0: read_pu = PuIdxW'(0);
         2'd1: read_pu = PuIdxW'(1) + PuIdxW'(z >> 6);
         2'd2: read_pu = PuIdxW'(5) + PuIdxW'(z >> 4);
@@ -360,7 +359,7 @@ module tpz_tree_walk
       endcase
     end else begin
       pu_index = 2'(fetch_index - 3'd1);
-      z = zscan(cur.x4 + {3'b000, pu_index[0]}, cur.y4 + {3'b000, pu_index[1]});
+      z = zscan(read_x4 + {3'b000, pu_index[0]}, read_y4 + {3'b000, pu_index[1]});
       read_pu = PuIdxW'(85) + PuIdxW'(z);
     end
   end
@@ -451,7 +450,7 @@ module tpz_tree_walk
     if (fallback_now) begin
       add_chain = fb_chain;
       add_beats = fb_beats;
-    end else if (enter_hyp) begin
+    end else if (enter_hyp && !narrow_split) begin
       add_chain = enter_side ? '0 : chain;
       add_beats = beats_cost;
     end
@@ -533,7 +532,7 @@ module tpz_tree_walk
           end else begin
             if (fallback_now) fallback_hit <= 1'b1;
             if (split_try && !fallback_now && !split_now) split_hit <= 1'b1;
-            frame[depth].has_2n <= enter_2n;
+            frame[depth].has_2n <= enter_2n && (fallback_now || !narrow_split);
             frame[depth].has_nxn <= enter_nxn;
             frame[depth].explore <= enter_explore && !fallback_now;
             frame[depth].fallback <= fallback_now;

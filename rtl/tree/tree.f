@@ -15,5 +15,6 @@ rtl/tree/tpz_tree_luma.sv
 rtl/tree/tpz_tree_nxn.sv
 rtl/tree/tpz_tree_fin.sv
 rtl/tree/tpz_tree_eval.sv
+rtl/tree/tpz_tree_reserve.sv
 rtl/tree/tpz_tree_walk.sv
 rtl/tree/tpz_tree.sv

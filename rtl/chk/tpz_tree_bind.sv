@@ -19,6 +19,8 @@ bind tpz_tree tpz_tree_chk #(
     .ctu_in_cand_half(ctu_in.cand_half),
     .cand_en         (cand_rd.en),
     .cand_release    (cand_rd.release_valid),
+    .cand_pu         (cand_rd.pu),
+    .cand_narrow     (cand_rd.narrow),
     .rdo_valid       (rdo_ctu.valid),
     .rdo_ready       (rdo_ctu.ready),
     .rdo_desc        (rdo_ctu.desc),
@@ -57,5 +59,9 @@ bind tpz_tree tpz_tree_chk #(
     .issue           (u_lanes.issue),
     .issue_id        (u_lanes.issue_id),
     .cu_start        (eval_start),
-    .cu_prev_fallback(u_eval.fb)
+    .cu_prev_fallback(u_eval.fb),
+    .cu_x4           (eval_x4),
+    .cu_y4           (eval_y4),
+    .cu_log2         (eval_log2),
+    .cu_fallback     (eval_fallback)
 );

@@ -15,8 +15,10 @@ module tpz_tree_chk
     input ctu_desc_t ctu_in_desc,
     input logic      ctu_in_cand_half,
 
-    input logic cand_en,
-    input logic cand_release,
+    input logic                 cand_en,
+    input logic                 cand_release,
+    input logic    [PuIdxW-1:0] cand_pu,
+    input narrow_e              cand_narrow,
 
     input logic      rdo_valid,
     input logic      rdo_ready,
@@ -66,8 +68,12 @@ module tpz_tree_chk
     input logic               [3:0] issue_id,
 
     // CU handed to the evaluation, and whether the CU before it was a fallback
-    input logic cu_start,
-    input logic cu_prev_fallback
+    input logic       cu_start,
+    input logic       cu_prev_fallback,
+    input logic [3:0] cu_x4,
+    input logic [3:0] cu_y4,
+    input logic [2:0] cu_log2,
+    input logic       cu_fallback
 );
 
   // Handshakes
@@ -162,6 +168,63 @@ module tpz_tree_chk
   assert property (!(ctu_in_valid && ctu_in_ready && taken - released > 16'd1));
   a_read_while_held :
   assert property (!(cand_en && released == taken));
+
+  // Rough split choice. We keep the choice that came with the last read of
+  // every 2Nx2N PU of depths 0 to 2, which the walk makes before it enters
+  // the CU. A CU narrowed to its split codes no unsplit hypothesis unless it
+  // takes the fallback, and nothing inside a CU narrowed to its unsplit
+  // hypothesis is evaluated.
+  localparam int unsigned NarrowPus = 21;
+  localparam int unsigned NarrowIdxW = $clog2(NarrowPus);
+  localparam logic [2:0][NarrowIdxW-1:0] NarrowBase = {5'd5, 5'd1, 5'd0};
+
+  narrow_e narrow_seen[NarrowPus];
+  logic cand_read_q;
+  logic [PuIdxW-1:0] cand_pu_q;
+  logic [1:0] cu_depth;
+  logic [2:0][NarrowIdxW-1:0] cu_pu;
+  logic cu_narrow_split;
+  logic cu_within_unsplit;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cand_read_q <= 1'b0;
+    end else begin
+      cand_read_q <= cand_en;
+    end
+    cand_pu_q <= cand_pu;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || ctu_start) begin
+      for (int i = 0; i < NarrowPus; i++) narrow_seen[i] <= NarrowNone;
+    end else if (cand_read_q && cand_pu_q < PuIdxW'(NarrowPus)) begin
+      narrow_seen[NarrowIdxW'(cand_pu_q)] <= cand_narrow;
+    end
+  end
+
+  always_comb begin
+    logic [7:0] z;
+    z = {cu_y4[3], cu_x4[3], cu_y4[2], cu_x4[2], cu_y4[1], cu_x4[1], cu_y4[0], cu_x4[0]};
+    cu_depth = 2'(3'd6 - cu_log2);
+    for (int e = 0; e < 3; e++) cu_pu[e] = NarrowBase[e] + NarrowIdxW'(z >> (8 - 2 * e));
+    cu_narrow_split   = 1'b0;
+    cu_within_unsplit = 1'b0;
+    for (int e = 0; e < 3; e++) begin
+      if (2'(e) == cu_depth && narrow_seen[cu_pu[e]] == NarrowSplit) cu_narrow_split = 1'b1;
+      if (2'(e) < cu_depth && narrow_seen[cu_pu[e]] == NarrowUnsplit) cu_within_unsplit = 1'b1;
+    end
+  end
+
+  a_narrow_depth :
+  assert property (!(cand_read_q && cand_pu_q >= PuIdxW'(NarrowPus) && cand_narrow != NarrowNone));
+  a_narrow_split_no_unsplit :
+  assert property (!(cu_start && cu_narrow_split && !cu_fallback));
+  a_narrow_unsplit_no_split :
+  assert property (!(cu_start && cu_within_unsplit));
+
+  c_narrow_split_fallback :
+  cover property (cu_start && cu_narrow_split && cu_fallback);
 
   // Final store halves held by tpz_out
   logic [1:0] out_owns;

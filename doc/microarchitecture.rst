@@ -743,7 +743,7 @@ constants in ``tpz_tree_pkg`` (``FullChain``, ``FullBeats``, their ``Split``
 forms, ``FallbackChain``, ``FallbackBeats`` and the 8x8 NxN costs).
 
 The reserve of a CU is computed from its geometry in the cycle the walk moves
-to it and registered for the entry cycle. The fallback walk codes a CU of
+to it and registered for the entry cycle (``tpz_tree_reserve``). The fallback walk codes a CU of
 depth ``e`` when the CU lies inside the picture, ``e`` is at least
 ``min(DEPTH_MIN, 3)``, and its parent is not coded in the same way. With
 ``n(e)`` the number of depth-``e`` CUs that fit in the part of the CU inside
@@ -768,6 +768,30 @@ saturated to 16 bits.
 
 The hardware still evaluates a CU's unsplit hypotheses after its children, so
 a CU that the count treats as running beside its children does not do so yet.
+
+The rough split choice arrives on the candidate store's read port with the
+entry of a CU's 2Nx2N PU. The admission needs it in the entry cycle, so the
+walk reads that entry once more in the cycle before it enters a CU of depth 0
+to 2, which is the idle cycle that starts the CTU, the parent's count cycle or
+the previous sibling's return. No cycle is added. The choice counts only for a
+CU that has a 2Nx2N hypothesis and could explore its split, because those are
+the CUs the specification narrows.
+
+* A CU narrowed to its unsplit hypothesis is walked as one that explores no
+  split.
+* A CU narrowed to its split is admitted against ``GUARD_FALLBACK`` with its
+  children's reserves alone, without ``U`` and ``H``. When admitted, its frame
+  drops the 2Nx2N hypothesis and it adds nothing to the count, so it is walked
+  like a CU without a hypothesis. Its children then see no ``H`` in their
+  rest, its split flag goes out as 1 and it never runs beside its children.
+  When it is not admitted it takes the fallback like any other CU.
+
+For example, in a CTU of depth range {1,2} the 64x64 CU has no hypothesis,
+so the first 32x32 CU enters with ``N = 0`` and a chain rest of
+``3 * 216 = 648``. Narrowed to its split, it is admitted when
+``4 * 70 + 648 = 928`` is within ``GUARD_FALLBACK``, and its first 16x16 child
+enters with a chain rest of ``3 * 70 + 648 = 858``. Had the 32x32 CU kept
+both sides, the child's rest would hold ``H`` as well, 862.
 
 Hypotheses
 ~~~~~~~~~~
@@ -1289,7 +1313,11 @@ Rate tables and configuration
 
 tpz_ctl presents all ten ring entries and both table banks to every unit on
 ``tpz_cfg_if``. An entry does not change while it is committed or queued, so
-a unit may latch what it needs at any time during the CTU.
+a unit may latch what it needs at any time during the CTU. Every field of
+``PIC_SEARCH``, ``ROUGH_SPLIT`` and ``SPLIT_MARGIN`` among them, goes into
+the entry with the rest of the shadow set. Only tpz_rmd reads the two rough
+split settings, and tpz_tree takes the resulting choice from the candidate
+store.
 
 Storage
 -------

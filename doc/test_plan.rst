@@ -359,14 +359,14 @@ Counter                CUs counted
 ``narrow64`` to        64x64, 32x32 and 16x16 CUs narrowed to either side
 ``narrow16``
 ``edge_cus``           CUs across the right or bottom picture edge
-``margin_ties``        CUs of every CTU whose rough costs meet a bound of the
-                       margin exactly, so they keep both
+``margin_ties``        CUs with both sides whose rough costs meet a bound of
+                       the margin exactly, so they keep both
 =====================  ========================================================
 
 The ``rough_split_`` tests hold these counts, and the block must match the
-model bit for bit on them. No test picture puts a CU exactly on a bound of the
-margin, so ``margin_ties`` stays at zero and that edge of the comparison is
-not reached at the top level.
+model bit for bit on them. A CU exactly on a bound of the margin is rare. The
+200x120 fractal in 8-bit planar at QP 22 and the saddle in {2,4} have one each,
+so three of the tests hold ``margin_ties`` at 1.
 
 The counts of each test are in ``dv/tests/cases/speculation_stripes.txt``,
 ``dv/tests/cases/search_paths.txt`` and
@@ -676,6 +676,6 @@ choice cover points         cover points in the checkers for a CU narrowed to
                             the split and admitted, one narrowed to the split
                             that takes the fallback, one narrowed to the
                             unsplit CU, and a choice read for a CU on a bound
-                            of the margin, hit by the ``rough_split_`` tests
-                            except the last
+                            of the margin, all hit by the ``rough_split_``
+                            tests
 ==========================  ==================================================

@@ -202,7 +202,7 @@ class RoughChoice {
   }
 
   tpz::Narrow narrow(int index) const { return narrow_[size_t(index)]; }
-  int ties() const { return ties_; }
+  bool tie(int index) const { return tie_[size_t(index)]; }
 
   bool inside(int depth, int x, int y) const {
     const int size = 64 >> depth;
@@ -262,7 +262,8 @@ class RoughChoice {
     tpz::Narrow& choice = narrow_[size_t(tpz::pu_index(depth, x, y))];
     if (config_.rough_split && 16 * kids > margin * own) choice = tpz::kNarrowUnsplit;
     if (config_.rough_split && 16 * own > margin * kids) choice = tpz::kNarrowSplit;
-    ties_ += config_.rough_split && (16 * kids == margin * own || 16 * own == margin * kids);
+    tie_[size_t(tpz::pu_index(depth, x, y))] =
+        config_.rough_split && (16 * kids == margin * own || 16 * own == margin * kids);
     return std::min(own, kids);
   }
 
@@ -270,7 +271,7 @@ class RoughChoice {
   const tpz::PicConfig& config_;
   int x0_, y0_;
   std::array<tpz::Narrow, 21> narrow_;
-  int ties_ = 0;
+  std::array<bool, 21> tie_{};
 };
 
 // The model's choice must equal the one worked out here. The CUs of the coded tree, those that hold
@@ -280,7 +281,6 @@ inline void count_rough_choice(SearchStats& stats, const SyntaxView& view,
                                const std::vector<tpz::CuPath>& paths, const tpz::RoughCtu& rough,
                                const tpz::PicConfig& config, int ctu_x, int ctu_y) {
   const RoughChoice choice(rough, config, ctu_x, ctu_y);
-  stats.margin_ties += choice.ties();
   const char* names[3] = {"both", "unsplit", "split"};
   for (int depth = 0; depth < 3; ++depth) {
     const int size = 64 >> depth;
@@ -324,6 +324,7 @@ inline void count_rough_choice(SearchStats& stats, const SyntaxView& view,
                           std::to_string(size) + " narrowed to the ";
       if (narrow == tpz::kNarrowNone) {
         ++stats.narrow_both;
+        stats.margin_ties += choice.tie(index);
         continue;
       }
       ++stats.narrowed[depth];

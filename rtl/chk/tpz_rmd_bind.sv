@@ -28,6 +28,8 @@ bind tpz_rmd tpz_rmd_chk u_rmd_chk (
     .narrow_finished  (narrow_finished),
     .narrow_busy      (u_narrow.pass != u_narrow.PassIdle),
     .narrow_fold      (u_narrow.fold),
+    .narrow_pass_write(u_narrow.valid[5]),
+    .store_wr_depth   (u_narrow.cost_wr_pu.depth),
     .choice_wr_en     (choice_wr_en),
     .choice_wr_pu     (choice_wr_pu),
     .choice_wr_value  (choice_wr_value),

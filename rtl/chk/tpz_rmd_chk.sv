@@ -40,6 +40,8 @@ module tpz_rmd_chk
     input logic                    narrow_finished,
     input logic                    narrow_busy,
     input logic                    narrow_fold,
+    input logic                    narrow_pass_write,
+    input logic    [   DepthW-1:0] store_wr_depth,
     input logic                    choice_wr_en,
     input logic    [NarrowPuW-1:0] choice_wr_pu,
     input narrow_e                 choice_wr_value,
@@ -242,6 +244,12 @@ module tpz_rmd_chk
   a_pass_after_ranking :
   assert property (@(posedge clk) disable iff (!rst_n)
     narrow_run |-> !narrow_fold && !store_wr_en && !narrow_busy);
+
+  // The costs have one write port shared by the ranker, the fold and the pass
+  a_cost_writes_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(narrow_fold && store_wr_en && store_wr_depth <= 3'd3)
+        && !(narrow_pass_write && (narrow_fold || store_wr_en)));
 
   // The pass visits 21 CUs and drains once per depth
   a_pass_short :

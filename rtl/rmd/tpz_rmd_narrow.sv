@@ -232,27 +232,39 @@ module tpz_rmd_narrow
   assign choice_wr_pu = NarrowPuW'(PuBase[st_depth[5]]) + NarrowPuW'(st_node[5]);
   assign choice_wr_value = !loses ? NarrowNone : (s5_unsplit ? NarrowUnsplit : NarrowSplit);
 
-  // Cost and searched writes: B from the ranker, the NxN fold, T from the pass
-  best_t rank_cost;
+  // One write port for the costs, so that each entry only needs an enable.
+  // B from the ranker, the NxN fold and T from the pass never meet.
+  logic wr_en;
+  logic [1:0] wr_depth;
+  logic [5:0] wr_index;
+  best_t wr_cost;
 
-  assign rank_cost = cost_wr_pu.depth <= 3'd1 ? {cost_wr_jrmd, 1'b0} : BestW'(cost_wr_jrmd);
+  always_comb begin
+    wr_en = 1'b1;
+    if (fold) begin
+      wr_en = fold_lower;
+      wr_depth = 2'd3;
+      wr_index = fold_cu;
+      wr_cost = best_t'(nxn_sum);
+    end else if (valid[5]) begin
+      wr_depth = st_depth[5];
+      wr_index = 6'(st_node[5]);
+      wr_cost  = s5_low;
+    end else begin
+      wr_en = cost_wr_en && cost_wr_pu.depth <= 3'd3;
+      wr_depth = 2'(cost_wr_pu.depth);
+      wr_index = cost_wr_pu.pu_k[5:0];
+      wr_cost = cost_wr_pu.depth <= 3'd1 ? {cost_wr_jrmd, 1'b0} : best_t'(cost_wr_jrmd);
+    end
+  end
 
   always_ff @(posedge clk) begin
-    if (cost_wr_en) begin
-      case (cost_wr_pu.depth)
-        3'd0: cost0 <= rank_cost;
-        3'd1: cost1[cost_wr_pu.pu_k[1:0]] <= rank_cost;
-        3'd2: cost2[cost_wr_pu.pu_k[3:0]] <= rank_cost;
-        3'd3: cost3[cost_wr_pu.pu_k[5:0]] <= rank_cost;
-        default: ;
-      endcase
-    end
-    if (fold && fold_lower) cost3[fold_cu] <= BestW'(nxn_sum);
-    if (valid[5]) begin
-      case (st_depth[5])
-        2'd2: cost2[st_node[5]] <= s5_low;
-        2'd1: cost1[st_node[5][1:0]] <= s5_low;
-        default: cost0 <= s5_low;
+    if (wr_en) begin
+      case (wr_depth)
+        2'd0: cost0 <= wr_cost;
+        2'd1: cost1[wr_index[1:0]] <= wr_cost;
+        2'd2: cost2[wr_index[3:0]] <= wr_cost;
+        default: cost3[wr_index] <= wr_cost;
       endcase
     end
   end

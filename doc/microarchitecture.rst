@@ -159,9 +159,9 @@ Every stage is as wide as its largest value, since a residual lies within
 1,023: 13 bits after the 4-point rows, 14 after the 8-point rows, 15 for the
 4x4 coefficients and 17 in the accumulators.
 
-``make synth-unit SYN_UNIT=tpz_rmd`` gives 383,992 cells, 51,056 um2 and
-+293 ps at 2,600 ps, against 410,977 cells and +353 ps before this rework of
-the predictor and the SATD. The predictor takes 114,339 cells (12,944 um2),
+Before the rough split choice, ``make synth-unit SYN_UNIT=tpz_rmd`` gave
+383,992 cells, 51,056 um2 and +293 ps at 2,600 ps, against 410,977 cells and
++353 ps before this rework of the predictor and the SATD. The predictor takes 114,339 cells (12,944 um2),
 down from about 133,000, and the SATD 111,019 (13,979 um2), down from about
 119,000. The worst path still runs from the SATD's 4x4 result into the
 sorter's costs. Mapped flat by ABC's area script under a 6 GB cap, as
@@ -263,6 +263,12 @@ half is cleared at the start of a CTU. With ``ROUGH_SPLIT`` clear the pass does
 not run. Otherwise it adds the CUs of the narrowed depths, five cycles per
 depth and one more to the CTU: 37 cycles when depths 0 to 2 are narrowed, 22
 for depth 2 alone and one cycle when no CU is narrowed.
+
+With the choice, ``make synth-unit SYN_UNIT=tpz_rmd`` gives 408,096 cells,
+54,383 um2 and +237 ps. tpz_rmd_narrow takes 19,214 cells (2,720 um2) and
+3,046 flops, most of them the costs, and its own paths keep more than
+1,300 ps of slack. The worst path is still the SATD's 4x4 result into the
+sorter's costs, whose logic the choice does not change.
 
 Cycles per CTU
 ~~~~~~~~~~~~~~

@@ -41,6 +41,7 @@ module tpz_rmd_chk
     input logic                    narrow_busy,
     input logic                    narrow_fold,
     input logic                    narrow_pass_write,
+    input logic                    narrow_tie,
     input logic    [   DepthW-1:0] store_wr_depth,
     input logic                    choice_wr_en,
     input logic    [NarrowPuW-1:0] choice_wr_pu,
@@ -219,6 +220,13 @@ module tpz_rmd_chk
       children_ranked[j] = written[child];
     end
   end
+
+  c_choice_split :
+  cover property (@(posedge clk) choice_wr_en && choice_wr_value == NarrowSplit);
+  c_choice_unsplit :
+  cover property (@(posedge clk) choice_wr_en && choice_wr_value == NarrowUnsplit);
+  c_choice_on_margin :
+  cover property (@(posedge clk) narrow_tie);
 
   a_choice_range :
   assert property (@(posedge clk) disable iff (!rst_n)

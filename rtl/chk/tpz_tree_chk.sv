@@ -184,6 +184,8 @@ module tpz_tree_chk
   logic [1:0] cu_depth;
   logic [2:0][NarrowIdxW-1:0] cu_pu;
   logic cu_narrow_split;
+  logic cu_narrow_unsplit;
+  logic cu_under_split;
   logic cu_within_unsplit;
 
   always_ff @(posedge clk) begin
@@ -209,9 +211,13 @@ module tpz_tree_chk
     cu_depth = 2'(3'd6 - cu_log2);
     for (int e = 0; e < 3; e++) cu_pu[e] = NarrowBase[e] + NarrowIdxW'(z >> (8 - 2 * e));
     cu_narrow_split   = 1'b0;
+    cu_narrow_unsplit = 1'b0;
+    cu_under_split    = 1'b0;
     cu_within_unsplit = 1'b0;
     for (int e = 0; e < 3; e++) begin
       if (2'(e) == cu_depth && narrow_seen[cu_pu[e]] == NarrowSplit) cu_narrow_split = 1'b1;
+      if (2'(e) == cu_depth && narrow_seen[cu_pu[e]] == NarrowUnsplit) cu_narrow_unsplit = 1'b1;
+      if (2'(e) + 2'd1 == cu_depth && narrow_seen[cu_pu[e]] == NarrowSplit) cu_under_split = 1'b1;
       if (2'(e) < cu_depth && narrow_seen[cu_pu[e]] == NarrowUnsplit) cu_within_unsplit = 1'b1;
     end
   end
@@ -225,6 +231,10 @@ module tpz_tree_chk
 
   c_narrow_split_fallback :
   cover property (cu_start && cu_narrow_split && cu_fallback);
+  c_narrow_split_admitted :
+  cover property (cu_start && cu_under_split);
+  c_narrow_unsplit :
+  cover property (cu_start && cu_narrow_unsplit && !cu_fallback);
 
   // Final store halves held by tpz_out
   logic [1:0] out_owns;

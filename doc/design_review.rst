@@ -3,8 +3,8 @@ Design review
 
 The architecture was reviewed before design work by reviewers who had only the
 requirements and the plan, a second reading of the plan added five cases, the
-review of the first landed lanes five more, and the review of the first
-full-search build eleven.
+review of the first landed lanes five more, the review of the first
+full-search build eleven, and the review of the rough split choice nine.
 Each row gives the failing case, its severity, the fix now in the
 specification or the reason for none, and the test or run that covers it.
 "Planned" names a test in the test plan that the current build cannot run yet,
@@ -358,3 +358,91 @@ count of the specification.
        cost
      - ``apb_errors`` and ``guard_floor_limits``: refusals of both settings
        and PUSHes at the lowest legal limits
+
+Review of the rough split choice
+--------------------------------
+
+Row 32 is the case that led to the choice, and rows 33 to 40 come from its
+review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 32
+     - At the reset limits the walk admits the 64x64 CU and the first 32x32
+       quadrant with both sides of every split, and the other three quadrants
+       of a detailed CTU take the fallback, so the total J is 1.8 to 3.0
+       times that of the exhaustive search on the fractal and on flat 8x8
+       blocks
+     - serious
+     - the rough split choice narrows each CU of depth 0 to 2 to its split,
+       its unsplit hypothesis or both, from the rough tree costs of its CTU,
+       under ``ROUGH_SPLIT`` and ``SPLIT_MARGIN``. The target is still
+       missed (see the README)
+     - ``make quality``, the ``rough_split_*`` tests and the rmd unit rows
+       that compare every choice with the model
+   * - 33
+     - The microarchitecture added ``H`` to the children's rest of a CU
+       narrowed to its split, so in a {0,4} CTU at the lowest legal limits
+       an 8x8 CU would take the fallback where the specification admits it
+     - serious
+     - ``H`` is added only where the CU codes an unsplit hypothesis
+     - ``rough_split_fallback_mandel`` at limits of 2,184, bit-exact with
+       its counts and flags checked against the model
+   * - 34
+     - The cost and counting sentences read two ways for a CU narrowed to its
+       split (``U`` added or not, the transform split tried and its flag set
+       or not)
+     - serious
+     - such a CU has an admission step of its own, costed at ``Rc`` and
+       ``Rv``, adds nothing and sets no flag
+     - the model self-test of a {1,3} checkerboard CTU (counts and flags by
+       hand), ``rough_split_depth13_mandel`` and ``rough_split_depth24_saddle``
+   * - 35
+     - ``T`` of an 8x8 CU with both hypotheses matched two rules, which give
+       opposite choices for a 16x16 parent with ``own = 1,000``, 8x8 costs of
+       300 and NxN sums of 200
+     - serious
+     - the first rule covers a CU with a 2Nx2N hypothesis alone
+     - model self-test against a second implementation of ``T`` over every
+       depth range, and the rmd unit rows
+   * - 36
+     - With the choice on at reset, tests whose floors count CUs that win
+       unsplit, or later chroma modes, fall below them
+     - serious
+     - the six tests that target those paths name ``rough_split=0``, which
+       keeps the search without the choice as a documented setting
+     - the six tests, with their earlier counts
+   * - 37
+     - The choice is a depth decision from neither reference document
+     - minor
+     - the specification gives its reason. It stays on at reset because it
+       brings the total J closest to the exhaustive search within the
+       reset limits, and ``ROUGH_SPLIT`` clear restores the reference search
+     - ``rough_split_off_on_saddle``, ``make quality``
+   * - 38
+     - The definition of a reached CU became circular, and step 5 of the
+       encoder decisions left out the fallback of a narrowed CU
+     - minor
+     - reached CUs and ``T`` are taken before any narrowing, and step 5
+       names the fallback
+     - none needed
+   * - 39
+     - The sentence on two adjacent depths still said that every CU that
+       explores a split runs beside its children
+     - minor
+     - only a CU that codes an unsplit hypothesis runs beside them
+     - none needed
+   * - 40
+     - The microarchitecture did not say where the rough costs and choices
+       are kept until the last PU of a CTU is ranked
+     - minor
+     - tpz_rmd keeps 85 costs and 21 choices per store half, and its pass
+       adds 37 cycles to a CTU of depths 0 to 4
+     - ``make test-rmd`` (the depth rows give the cycles)

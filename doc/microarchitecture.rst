@@ -801,7 +801,7 @@ decide the fallback, the split trial, the two flags and whether the CU runs
 beside its children. One register holds ``P`` of the CU that runs beside its
 children, because no CU inside it can do so. A CU that explores its split sets
 its frame's remaining reserve to its rest, plus its children's reserves, plus
-``H`` when it has a hypothesis. The walk reports ``max(N, ceil(M / 2))``,
+``H`` when it codes an unsplit hypothesis. The walk reports ``max(N, ceil(M / 2))``,
 saturated to 16 bits.
 
 The hardware still evaluates a CU's unsplit hypotheses after its children, so

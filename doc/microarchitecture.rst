@@ -1271,18 +1271,18 @@ The fractal rows code 256x128 of a 256x192 mandelbrot picture at QP 27.
 ======================  =======  ======  =====  =====  ===================================
 Depth range, split      Budget   Period  Real   Count  Test
 ======================  =======  ======  =====  =====  ===================================
-{0,1}, split on         2,200    4,639   4,289  2,432  ``cycles_guard_noise_depth01``
-{0,1}, split on         2,200    5,466   5,297  2,432  ``cycles_guard_mandel_depth01``
-{0,1}, split on         2,200    4,681   4,478  2,432  ``second_candidate_64x64``
+{0,1}, split on         2,200    4,640   4,289  2,432  ``cycles_guard_noise_depth01``
+{0,1}, split on         2,200    4,693   4,599  2,432  ``cycles_guard_mandel_depth01``
+{0,1}, split on         2,200    3,963   3,652  2,432  ``second_candidate_64x64``
 {1,2}, split on         1,984    6,216   6,068  2,564  ``cycles_guard_noise_depth12``
-{1,2}, split on         1,984    6,935   6,907  2,564  ``cycles_guard_mandel_depth12``
-{1,2}, split on         1,984    4,882   4,979  2,564  ``tu_split_on`` (fractal, QP 27)
-{1,2}, split off        1,984    3,678   3,727  1,728  ``tu_split_off`` (fractal, QP 27)
-{2,3}, split on         2,600    7,996   7,908  2,590  ``cycles_guard_noise_depth23``
-{2,3}, split on         2,600    8,362   8,354  2,590  ``cycles_guard_mandel_depth23``
+{1,2}, split on         1,984    5,942   5,830  2,496  ``cycles_guard_mandel_depth12``
+{1,2}, split on         1,984    4,119   4,091  2,052  ``tu_split_on`` (fractal, QP 27)
+{1,2}, split off        1,984    2,723   2,674  1,126  ``tu_split_off`` (fractal, QP 27)
+{2,3}, split on         2,600    7,997   7,908  2,590  ``cycles_guard_noise_depth23``
+{2,3}, split on         2,600    6,868   6,764  2,596  ``cycles_guard_mandel_depth23``
 {3,4}, split on         2,624    4,703   4,640  2,596  ``cycles_guard_noise_depth34``
 {3,4}, split on         2,624    4,613   4,624  2,596  ``cycles_guard_mandel_depth34``
-reset range, split on   2,900    6,769   6,038  2,432  ``cycles_target_noise_reset``
+reset range, split on   2,900    6,830   6,120  2,600  ``cycles_target_noise_reset``
 ======================  =======  ======  =====  =====  ===================================
 
 The budgets are the architecture's rows for the worst case of each range
@@ -1340,11 +1340,14 @@ specification, and the hardware does not run that schedule yet:
   per 8x8, 16x16 and 32x32 block, against the 30, 66 and 212 of ``c`` in the
   specification.
 
-The {2,3} period rose from 5,806 cycles under the earlier count, because the
-reserve lets the transform split trial run in more CUs while the count
-charges it beside the children. The reset range also runs all five depths
-through tpz_rmd, whose 6,763 cycles per CTU at the largest caps (see Rough
-search) hold its period.
+The {2,3} period of the noise picture rose from 5,806 cycles under the
+earlier count, because the reserve lets the transform split trial run in
+more CUs while the count charges it beside the children. The rough split
+choice leaves the streams of that picture in the two-depth ranges unchanged, and it
+shortens the fractal's periods, whose CUs it narrows to one side. The reset
+range also runs all five depths through tpz_rmd, whose 6,800 cycles per CTU
+at the largest caps with the rough split pass (see Rough search) hold its
+period.
 
 Rate tables and configuration
 -----------------------------

@@ -58,14 +58,7 @@ class PictureEncoder : public CuCoder {
  private:
   const RoughPu& rough_pu(int depth, int x, int y) const;
 
-  struct CuShape {
-    bool coded = false;
-    bool inside = false;
-    bool has_2nx2n = false;
-    bool has_nxn = false;
-    bool explores_split = false;
-  };
-  CuShape shape(int x, int y, int depth) const;
+  CuShape shape(int x, int y, int depth) const { return cu_shape(cfg_, x, y, depth); }
   NominalCost reserve(int x, int y, int depth) const;
   bool admitted(const NominalCost& cost, const NominalCost& rest, uint32_t limit) const;
 
@@ -99,18 +92,6 @@ const RoughPu& PictureEncoder::rough_pu(int depth, int x, int y) const {
   const RoughPu& pu = rough_.pus[pu_index(depth, x % kCtuSize, y % kCtuSize)];
   if (!pu.searched || pu.count < 1) throw std::logic_error("encoder reached a PU the rough search skipped");
   return pu;
-}
-
-PictureEncoder::CuShape PictureEncoder::shape(int x, int y, int depth) const {
-  CuShape cu;
-  const int size = kCtuSize >> depth;
-  cu.coded = x < state_.width() && y < state_.height();
-  if (!cu.coded) return cu;
-  cu.inside = x + size <= state_.width() && y + size <= state_.height();
-  cu.has_2nx2n = cu.inside && depth >= cfg_.depth_min;
-  cu.has_nxn = cu.inside && depth == 3 && cfg_.depth_max == 4;
-  cu.explores_split = !cu.inside || (depth < 3 && depth < cfg_.depth_max);
-  return cu;
 }
 
 // What the fallback walk charges for a CU

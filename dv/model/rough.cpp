@@ -82,14 +82,7 @@ class CtuSearch {
   RoughCtu run();
 
  private:
-  struct CuShape {
-    bool coded = false;
-    bool inside = false;
-    bool has_2nx2n = false;
-    bool has_nxn = false;
-    bool explores_split = false;
-  };
-  CuShape shape(int x, int y, int depth) const;
+  CuShape shape(int x, int y, int depth) const { return cu_shape(cfg_, origin_x_ + x, origin_y_ + y, depth); }
   void mark_reached(int x, int y, int depth);
   uint64_t tree_cost(int x, int y, int depth);
   void search_pu(RoughPu& pu);
@@ -141,17 +134,6 @@ RoughCtu CtuSearch::run() {
   return result_;
 }
 
-CtuSearch::CuShape CtuSearch::shape(int x, int y, int depth) const {
-  CuShape cu;
-  const int size = kCtuSize >> depth;
-  cu.coded = origin_x_ + x < width_ && origin_y_ + y < height_;
-  if (!cu.coded) return cu;
-  cu.inside = origin_x_ + x + size <= width_ && origin_y_ + y + size <= height_;
-  cu.has_2nx2n = cu.inside && depth >= cfg_.depth_min;
-  cu.has_nxn = cu.inside && depth == 3 && cfg_.depth_max == 4;
-  cu.explores_split = !cu.inside || (depth < 3 && depth < cfg_.depth_max);
-  return cu;
-}
 
 // Marks the PUs that are searched, walking the CUs the encoder can reach
 void CtuSearch::mark_reached(int x, int y, int depth) {
@@ -323,6 +305,20 @@ Narrow rough_split_choice(uint64_t own, uint64_t kids, int margin) {
   if (16 * kids > scaled * own) return kNarrowUnsplit;
   if (16 * own > scaled * kids) return kNarrowSplit;
   return kNarrowNone;
+}
+
+CuShape cu_shape(const PicConfig& cfg, int x, int y, int depth) {
+  CuShape cu;
+  const int size = kCtuSize >> depth;
+  const int width = int(cfg.width);
+  const int height = int(cfg.height);
+  cu.coded = x < width && y < height;
+  if (!cu.coded) return cu;
+  cu.inside = x + size <= width && y + size <= height;
+  cu.has_2nx2n = cu.inside && depth >= cfg.depth_min;
+  cu.has_nxn = cu.inside && depth == 3 && cfg.depth_max == 4;
+  cu.explores_split = !cu.inside || (depth < 3 && depth < cfg.depth_max);
+  return cu;
 }
 
 int pu_index(int depth, int x, int y) {

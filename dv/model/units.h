@@ -19,6 +19,16 @@ constexpr int kMaxRdoCount = 3;
 // Index of the PU at depth d whose top-left luma sample is (x, y) in the CTU
 int pu_index(int depth, int x, int y);
 
+// Which hypotheses a CU of the picture at luma (x, y) has before any rough split choice
+struct CuShape {
+  bool coded = false;
+  bool inside = false;
+  bool has_2nx2n = false;
+  bool has_nxn = false;
+  bool explores_split = false;
+};
+CuShape cu_shape(const PicConfig& cfg, int x, int y, int depth);
+
 // Rough split choice of a CU of depth 0 to 2
 enum Narrow : uint8_t { kNarrowNone = 0, kNarrowUnsplit = 1, kNarrowSplit = 2 };
 

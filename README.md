@@ -41,7 +41,8 @@ except where a line below says otherwise.
   pictures, PUSH checks with refusal reasons, picture-done interrupt, two
   banks of firmware-loaded rate tables, and per-picture search settings: the
   depth range, the transform split, strong smoothing, rough list caps and RDO
-  counts per depth, and the two cycle-guard limits, with a PUSH refused
+  counts per depth, the rough split choice and its margin, and the two
+  cycle-guard limits, with a PUSH refused
   where the fallback limit cannot hold the largest reserve of a CTU
 - AXI4 read manager with one ID, up to eight bursts outstanding, 4 KB
   splits, CTU-pair row segments and merged contiguous rows, P010 and 8-bit
@@ -54,7 +55,9 @@ except where a line below says otherwise.
   reaches: candidate lists from the parent's modes and the neighbouring PUs,
   a 35-mode predictor at 32 samples per cycle with smoothing and strong
   smoothing, 4x4 and 8x8 Hadamard SATD with half SATD for 64x64 and 32x32
-  PUs, and a sorted candidate store
+  PUs, a sorted candidate store, and the rough split choice, which narrows
+  each CU from 64x64 to 16x16 to its split, its unsplit CU or both by the
+  rough costs of its CTU
 - two RDO lanes at 16 samples per cycle with prediction in all 35 modes,
   forward and inverse 4x4 DST and 4- to 32-point DCT with constant products
   as shift-and-add and the 32-point odd part folded over two beats,
@@ -76,7 +79,8 @@ except where a line below says otherwise.
   transform split of the first-ranked candidate, five chroma candidates
   (in an 8x8 CU every mode a winner can make legal runs from the CU's start
   on the loop path and the mode is picked after the luma decision),
-  split against unsplit for every CU, a fixed order for every tie, and the
+  split against unsplit for every CU that the rough split choice leaves
+  both sides, a fixed order for every tie, and the
   nominal count with its chain and beat parts, against which each CU's full
   search and transform split are admitted while the count and the reserve
   of the rest of the CTU stay within their limits; NxN PUs run as speculative loop
@@ -136,23 +140,24 @@ build.
 
 | Figure | Value | Target |
 |---|---|---|
-| Model self-tests | 402 passed, 0 failed | `make test-model` |
-| Top-level tests, bit-exact with all three invariants, 200-cycle latency and 10% stalls by default | 76 passed, 0 failed, 15 known failures (the cycle budgets below) | `make test-top` |
+| Model self-tests | 438 passed, 0 failed | `make test-model` |
+| Top-level tests, bit-exact with all three invariants, 200-cycle latency and 10% stalls by default | 88 passed, 0 failed, 15 known failures (the cycle budgets below) | `make test-top` |
 | tpz_rdo unit tests | 49 passed, 0 failed | `make test-rdo` |
-| tpz_rmd unit tests | 14 passed, 0 failed | `make test-rmd` |
+| tpz_rmd unit tests, with every rough split choice compared with the model | 20 passed, 0 failed | `make test-rmd` |
 | tpz_fetch unit tests | 17 passed, 0 failed | `make test-fetch` |
 | RAM wrapper tests, behavioural against macro tiling | 18 passed, 0 failed | `make test-ram` |
-| Total J against the model's exhaustive search, one-CTU pictures at QP 22 / 27 / 32 / 37, BD 10 from P010 and BD 8 from 8-bit planar, reset settings (target 3: at most 1.04) | fractal of 64 iterations 2.47 / 2.46 / 2.39 / 2.18 and 2.45 / 2.43 / 2.40 / 2.25, random flat 8x8 blocks 2.96 / 2.44 / 2.11 / 1.83 and 2.89 / 2.44 / 2.11 / 1.84, noise 1.00 at every QP; 8 passed, 16 known failures | `make quality` |
-| The same in the model with both guard limits at 65,535, so that every CU's full search and transform split is admitted (nominal count 6,556 per CTU) | fractal 1.05 to 1.13, blocks 1.02 to 1.04, noise 1.00 | `make quality-tool` (`tpz_quality` with `guard=65535`) |
-| CTU period, test picture of 10-bit noise (noise_256x128, whose geq noise repeats a 14-row strip and has Cb equal to Cr) at QP 22, 200-cycle latency and 10% stalls, default guard limits, depths {3,4} / {2,3} / {1,2} / {0,1} / reset range (target 3,000) | mean 4,703 / 7,996 / 6,216 / 4,639 / 6,769, worst 4,784 / 8,206 / 6,349 / 4,739 / 6,959 cycles | `make test-top` (cycles_guard_noise_depth34, 23, 12, 01, cycles_target_noise_reset) |
+| Total J against the model's exhaustive search, one-CTU pictures at QP 22 / 27 / 32 / 37, BD 10 from P010 and BD 8 from 8-bit planar, reset settings (target 3: at most 1.04) | fractal of 64 iterations 1.49 / 1.49 / 1.48 / 1.37 and 1.51 / 1.46 / 1.42 / 1.37, random flat 8x8 blocks 1.47 / 1.34 / 1.28 / 1.22 and 1.46 / 1.36 / 1.28 / 1.22, noise 1.00 at every QP; 8 passed, 16 known failures | `make quality` |
+| The same with `ROUGH_SPLIT` clear, the search before the rough split choice | fractal 2.18 to 2.47, blocks 1.83 to 2.96, noise 1.00 | `make quality-tool` (`tpz_quality` with `rough_split=0`) |
+| The same in the model with both guard limits at 3,100, which admits every CU of the fractal and block pictures (nominal count at most 3,076), and the same at 65,535 | fractal 1.074 / 1.072 / 1.091 / 1.106 and 1.088 / 1.047 / 1.091 / 1.136, blocks 1.023 / 1.023 / 1.033 / 1.050 and 1.030 / 1.041 / 1.039 / 1.052 (five of the eight block pictures within 1.04), noise 1.000 to 1.002; the same for fractal and blocks at 65,535 | `make quality-tool` (`tpz_quality` with `guard=3100` and `guard=65535`) |
+| CTU period, test picture of 10-bit noise (noise_256x128, whose geq noise repeats a 14-row strip and has Cb equal to Cr) at QP 22, 200-cycle latency and 10% stalls, default guard limits, depths {3,4} / {2,3} / {1,2} / {0,1} / reset range (target 3,000) | mean 4,703 / 7,997 / 6,216 / 4,640 / 6,830, worst 4,785 / 8,205 / 6,351 / 4,739 / 7,487 cycles | `make test-top` (cycles_guard_noise_depth34, 23, 12, 01, cycles_target_noise_reset) |
 | The same on eight 256x128 pictures of seeded 10-bit noise (noise_seed1 to noise_seed8, geq's random state seeded in every row with st()), largest over the seeds | mean 4,756 / 8,144 / 6,640 / 5,182 / 6,899 (seeds 1, 7, 1, 1, 8), worst 4,874 / 8,401 / 7,120 / 6,159 / 7,800 cycles (seeds 1, 7, 5, 5, 5) | `make perf` (cycles_guard_noise_seed*, cycles_target_noise_seed*) |
-| The same on the fractal at QP 27, {3,4} / {2,3} / {1,2} / {0,1} | mean 4,613 / 8,362 / 6,935 / 5,466, worst 5,628 / 9,061 / 7,669 / 6,107 cycles | `make test-top` (cycles_guard_mandel_*) |
-| Nominal count of the noise CTUs, and the encoder's real cycles from first job to last result | count 2,596 / 2,590 / 2,564 / 2,432 / 2,432, never above GUARD_FALLBACK; real 4,640 / 7,908 / 6,068 / 4,289 / 6,038 mean | `make test-top` (same tests, tpz_tree_chk) |
+| The same on the fractal at QP 27, {3,4} / {2,3} / {1,2} / {0,1} | mean 4,613 / 6,868 / 5,942 / 4,693, worst 5,627 / 8,160 / 7,505 / 6,120 cycles | `make test-top` (cycles_guard_mandel_*) |
+| Nominal count of the noise CTUs, and the encoder's real cycles from first job to last result | count 2,596 / 2,590 / 2,564 / 2,432 / 2,600 at most (2,453 mean in the reset range), never above GUARD_FALLBACK; real 4,640 / 7,908 / 6,068 / 4,289 / 6,120 mean | `make test-top` (same tests, tpz_tree_chk) |
 | RDO lane latency of a chain job from the first prediction beat (accept + 4), 4x4 block path / 8x8 / 16x16 / 32x32 (limits 28, 64, 210) | 9 / 28 / 64 / 210 cycles, also behind one or two background blocks of any size, and the same from the first offer | `make test-rdo` (latency_*) |
 | Issue of a dependent job, result taken to job on the lane port (architecture: 2) | at most 2 cycles for every request offered before its result, 4 cycles for one offered after it, as chroma blocks and the next 32x32 block of a candidate still are | `make test-top` (tpz_tree_chk, a_issue_delay) |
 | 4x4 loop turn, first prediction beat of one loop job to that of a job spliced from it (architecture: 9) | 9 cycles, 10 for the second job of a lane's pair, also with blocks predicted on both lanes; asserted on every loop job whose original was loaded when it was taken | `make test-rdo` (loop_chain*) |
 | RDO lane issue interval, 4x4 / 8x8 / 16x16 / 32x32 | 1 / 4 / 16 / 64 cycles | `make test-rdo` |
-| tpz_rmd cycles per CTU with every list at 10, depths {0,1} / {1,2} / {2,3} / {3,4} / 0 to 4 | 2,628 / 2,618 / 2,623 / 2,890 / 6,763 at most | `make test-rmd` (depth_*) |
+| tpz_rmd cycles per CTU with every list at 10, depths {0,1} / {1,2} / {2,3} / {3,4} / 0 to 4 | 2,635 / 2,628 / 2,645 / 2,891 / 6,800 at most, the rough split pass included | `make test-rmd` (depth_*) |
 | Fetch period per CTU at 200-cycle latency, 1280x128 with packed strides and the luma base on a 4 KB boundary (chroma 64 bytes past one, Cr 128 bytes in 8-bit planar), P010 / 8-bit planar | 1,286 / 1,603 (budget 1,296 / 1,664) | `make test-fetch` (budget_p010, budget_planar8) |
 | The same over the layouts of a sweep of 3,780 runs over 14 sizes: strides on 64-byte multiples, the luma base 0 to 384 bytes past a 4 KB boundary in steps of 64, Cb 64 and Cr 128 bytes further past one; worst rows, P010 / 8-bit planar | 1,337 / 1,631 at 1280x128, 1,360 / 1,648 at most over the swept widths of an even number of CTUs (1920x128 / 4096x64), 1,405 / 1,717 at 1216x128 and 2,618 / 3,248 at 64x512. On these layouts the 8-bit budget holds for every width of an even number of CTUs, and the P010 budget where the luma base and stride are also multiples of 256 bytes and the picture is at most 1,352 wide. Other bases take longer (see Known issues) | `make perf` (layout_*, the worst rows of the sweep) |
 | Whole design at 2,600 ps, slow corner, setup only, before placement with paths from `rst_n` cut (the reset net is not buffered yet), on the constraints before their clock uncertainty, transition, driving cell and load were added, 35 of 35 blocks synthesized (cells, flops, macros, area, worst slack) | 4,123,147 cells, 226,625 flops, 522 macros, 608,917 um2, -27.7 ps; table per unit in `doc/verification.rst` | `make synth` (steps `synth-elab`, `synth-blocks`, `synth-time`) |
@@ -171,14 +176,14 @@ build.
 Targets not met:
 
 - Target 1 is missed by two to three times. With the default guard limits
-  the CTU period is 4,639 to 7,996 cycles on the test picture of 10-bit noise
-  at QP 22 and 4,613 to 8,362 on the fractal at QP 27 over the four two-depth
+  the CTU period is 4,640 to 7,997 cycles on the test picture of 10-bit noise
+  at QP 22 and 4,613 to 6,868 on the fractal at QP 27 over the four two-depth
   ranges (`make test-top`, cycles_guard_*, listed as known failures). Over
   eight seeds of 256x128 noise the largest means are 4,756 to 8,144 and the
   worst CTU 8,401 (`make perf`, cycles_guard_noise_seed*). The best figures of
   earlier builds were 4,901 to 6,776 on the noise picture. The 1920x1080
   picture of `make perf` ran at 6,668 cycles per CTU with a mean period of
-  6,646, bit-exact, on the build before this one, and the two 3840x2160
+  6,646, bit-exact, on an earlier build, and the two 3840x2160
   pictures of `make perf` (noise and fractal in {3,4}) have not been run to
   the end on this build.
 - The nominal count never exceeds GUARD_FALLBACK, but the real cycles of the
@@ -195,22 +200,35 @@ Targets not met:
   prediction beat, so the shortest real chains are 34, 70 and 216. They are
   to be raised with the specification, the model and the PUSH floor once
   the nominal check can be switched on.
-- tpz_rmd takes 6,763 cycles per CTU over the whole depth range at the
-  largest caps (`make test-rmd`), which the reset settings use until tpz_pre's
-  ranges are wired in. Every two-depth range is under 2,900.
+- tpz_rmd takes 6,800 cycles per CTU over the whole depth range at the
+  largest caps, 37 of them for the rough split pass (`make test-rmd`), which
+  the reset settings use until tpz_pre's ranges are wired in. Every two-depth
+  range is under 2,900.
+- The rough split choice lengthens the reset-range period of the noise test
+  picture from 6,769 to 6,830 cycles on average and from 6,959 to 7,487 for
+  the worst CTU (`make test-top`, cycles_target_noise_reset). The pass of
+  tpz_rmd adds 37 cycles to the CTU time, which tpz_rmd sets in that range,
+  and the count, no longer spent on both sides of the first splits, admits
+  more work in some CTUs (2,453 mean against 2,432). The two-depth rows of
+  the same picture move by at most 2 cycles, and those of the fractal
+  shorten by up to 1,494 cycles on average.
 - Target 3 is missed. At the reset settings the total J of the one-CTU
-  quality pictures is 2.18 to 2.47 times that of the model's exhaustive
-  search on the fractal and 1.83 to 2.96 times on random flat 8x8 blocks, and
+  quality pictures is 1.37 to 1.51 times that of the model's exhaustive
+  search on the fractal and 1.22 to 1.47 times on random flat 8x8 blocks, and
   within 1.04 only on noise (`make quality`, the 16 rows marked
-  known=quality). The guard admits the 64x64 CU's full search and the first
-  32x32 quadrant's subtree, and the other three quadrants take the 32x32
-  fallback. The full search of a CTU is charged 6,556 nominal cycles, two and
-  a half times the 2,600 of the reset limits, and even with every CU admitted
-  the fractal stays at 1.05 to 1.13 (`make quality-tool`). Within the count,
-  no fixed two-depth range comes below 1.17 on the blocks or 1.36 on the
-  fractal ({3,4} in both), and {3,4} gives 1.24 on noise (`make
-  quality-tool` with `depth=`). Target 3 and a count within 2,600 therefore
-  do not hold together with this search and schedule.
+  known=quality). The rough split choice brought these down from 2.18 to 2.47
+  and 1.83 to 2.96 (`make quality-tool` with `rough_split=0`). A full search
+  of every 8x8 CU of such a CTU is charged 3,072 nominal cycles, so at the
+  reset limits of 2,600 its last CUs still take the fallback. With both
+  limits at 3,100 every CU of these pictures is admitted, five of the eight
+  block pictures are within 1.04 and the fractal comes to 1.05 to 1.14
+  (`make quality-tool` with `guard=3100`), but the CTU period at the reset
+  range rises to 7,993 cycles on the noise test picture and 7,272 on the
+  fractal (`make perf`, cycles_target_*_reset_guard3100), so these limits
+  are not the reset values. What is left with every CU admitted comes from
+  the search itself: at most three luma candidates per PU (two for NxN PUs),
+  the transform split of the first-ranked candidate only and one level deep,
+  and rough lists of at most 10 of the 35 modes.
 - The fetch budgets of 1,296 cycles per CTU in P010 and 1,664 in 8-bit
   planar hold only for some layouts. The layout sweep of `make perf`
   (layout_*) keeps the luma base within 384 bytes past a 4 KB boundary, and

@@ -1300,22 +1300,22 @@ noise at the same settings (``noise_seed1`` to ``noise_seed8``, in which every
 row seeds geq's random state from the seed, the plane and the row). On them
 {0,1}, {1,2} and the reset range try 3 to 12 transform splits per picture.
 The {0,1} and {1,2} periods are 4 to 12% longer than on the test picture, and
-the other ranges stay within 2% of it:
+the other ranges stay within 3% of it:
 
 =============  ========================  ==============  ==============  ========================================
 Depth range    Period, mean              Worst period    Real, mean      Tests
 =============  ========================  ==============  ==============  ========================================
-{0,1}          4,887 to 5,182 (seed 1)   6,159 (seed 5)  4,625 to 4,793  ``cycles_guard_noise_seed*_depth01``
-{1,2}          6,467 to 6,640 (seed 1)   7,120 (seed 5)  6,343 to 6,469  ``cycles_guard_noise_seed*_depth12``
-{2,3}          8,072 to 8,144 (seed 7)   8,401 (seed 7)  7,971 to 8,047  ``cycles_guard_noise_seed*_depth23``
+{0,1}          4,887 to 5,182 (seed 1)   6,160 (seed 5)  4,625 to 4,793  ``cycles_guard_noise_seed*_depth01``
+{1,2}          6,467 to 6,640 (seed 1)   7,121 (seed 5)  6,343 to 6,469  ``cycles_guard_noise_seed*_depth12``
+{2,3}          8,071 to 8,144 (seed 7)   8,403 (seed 7)  7,971 to 8,047  ``cycles_guard_noise_seed*_depth23``
 {3,4}          4,677 to 4,756 (seed 1)   4,874 (seed 1)  4,623 to 4,673  ``cycles_guard_noise_seed*_depth34``
-reset range    6,709 to 6,899 (seed 8)   7,800 (seed 5)  6,282 to 6,366  ``cycles_target_noise_seed*_reset``
+reset range    6,733 to 7,030 (seed 8)   7,832 (seed 5)  6,331 to 6,450  ``cycles_target_noise_seed*_reset``
 =============  ========================  ==============  ==============  ========================================
 
 The seed in parentheses names the picture of the highest figure. The worst
 period is the longest steady-state period of any CTU over the eight pictures,
 and the count is the same as on the test picture in every range. On the
-fractal the worst periods are 6,107, 7,669, 9,061 and 5,628 cycles in {0,1},
+fractal the worst periods are 6,120, 7,505, 8,160 and 5,627 cycles in {0,1},
 {1,2}, {2,3} and {3,4}.
 
 On average over each picture the real cycles are 1.8 to 3.2 times the

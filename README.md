@@ -150,7 +150,7 @@ build.
 | The same with `ROUGH_SPLIT` clear, the search before the rough split choice | fractal 2.18 to 2.47, blocks 1.83 to 2.96, noise 1.00 | `make quality-tool` (`tpz_quality` with `rough_split=0`) |
 | The same in the model with both guard limits at 3,100, which admits every CU of the fractal and block pictures (nominal count at most 3,076), and the same at 65,535 | fractal 1.074 / 1.072 / 1.091 / 1.106 and 1.088 / 1.047 / 1.091 / 1.136, blocks 1.023 / 1.023 / 1.033 / 1.050 and 1.030 / 1.041 / 1.039 / 1.052 (five of the eight block pictures within 1.04), noise 1.000 to 1.002; the same for fractal and blocks at 65,535 | `make quality-tool` (`tpz_quality` with `guard=3100` and `guard=65535`) |
 | CTU period, test picture of 10-bit noise (noise_256x128, whose geq noise repeats a 14-row strip and has Cb equal to Cr) at QP 22, 200-cycle latency and 10% stalls, default guard limits, depths {3,4} / {2,3} / {1,2} / {0,1} / reset range (target 3,000) | mean 4,703 / 7,997 / 6,216 / 4,640 / 6,830, worst 4,785 / 8,205 / 6,351 / 4,739 / 7,487 cycles | `make test-top` (cycles_guard_noise_depth34, 23, 12, 01, cycles_target_noise_reset) |
-| The same on eight 256x128 pictures of seeded 10-bit noise (noise_seed1 to noise_seed8, geq's random state seeded in every row with st()), largest over the seeds | mean 4,756 / 8,144 / 6,640 / 5,182 / 6,899 (seeds 1, 7, 1, 1, 8), worst 4,874 / 8,401 / 7,120 / 6,159 / 7,800 cycles (seeds 1, 7, 5, 5, 5) | `make perf` (cycles_guard_noise_seed*, cycles_target_noise_seed*) |
+| The same on eight 256x128 pictures of seeded 10-bit noise (noise_seed1 to noise_seed8, geq's random state seeded in every row with st()), largest over the seeds | mean 4,756 / 8,144 / 6,640 / 5,182 / 7,030 (seeds 1, 7, 1, 1, 8), worst 4,874 / 8,403 / 7,121 / 6,160 / 7,832 cycles (seeds 1, 7, 5, 5, 5) | `make perf` (cycles_guard_noise_seed*, cycles_target_noise_seed*) |
 | The same on the fractal at QP 27, {3,4} / {2,3} / {1,2} / {0,1} | mean 4,613 / 6,868 / 5,942 / 4,693, worst 5,627 / 8,160 / 7,505 / 6,120 cycles | `make test-top` (cycles_guard_mandel_*) |
 | Nominal count of the noise CTUs, and the encoder's real cycles from first job to last result | count 2,596 / 2,590 / 2,564 / 2,432 / 2,600 at most (2,453 mean in the reset range), never above GUARD_FALLBACK; real 4,640 / 7,908 / 6,068 / 4,289 / 6,120 mean | `make test-top` (same tests, tpz_tree_chk) |
 | RDO lane latency of a chain job from the first prediction beat (accept + 4), 4x4 block path / 8x8 / 16x16 / 32x32 (limits 28, 64, 210) | 9 / 28 / 64 / 210 cycles, also behind one or two background blocks of any size, and the same from the first offer | `make test-rdo` (latency_*) |
@@ -180,7 +180,7 @@ Targets not met:
   at QP 22 and 4,613 to 6,868 on the fractal at QP 27 over the four two-depth
   ranges (`make test-top`, cycles_guard_*, listed as known failures). Over
   eight seeds of 256x128 noise the largest means are 4,756 to 8,144 and the
-  worst CTU 8,401 (`make perf`, cycles_guard_noise_seed*). The best figures of
+  worst CTU 8,403 (`make perf`, cycles_guard_noise_seed*). The best figures of
   earlier builds were 4,901 to 6,776 on the noise picture. The 1920x1080
   picture of `make perf` ran at 6,668 cycles per CTU with a mean period of
   6,646, bit-exact, on an earlier build, and the two 3840x2160
@@ -206,11 +206,15 @@ Targets not met:
   range is under 2,900.
 - The rough split choice lengthens the reset-range period of the noise test
   picture from 6,769 to 6,830 cycles on average and from 6,959 to 7,487 for
-  the worst CTU (`make test-top`, cycles_target_noise_reset). The pass of
+  the worst CTU (`make test-top`, cycles_target_noise_reset), and over the
+  eight seeded noise pictures the largest mean from 6,899 to 7,030 and the
+  worst CTU from 7,800 to 7,832 (`make perf`, cycles_target_noise_seed*). The
+  pass of
   tpz_rmd adds 37 cycles to the CTU time, which tpz_rmd sets in that range,
   and the count, no longer spent on both sides of the first splits, admits
   more work in some CTUs (2,453 mean against 2,432). The two-depth rows of
-  the same picture move by at most 2 cycles, and those of the fractal
+  the same picture and of the seeded pictures move by at most 2 cycles, and
+  those of the fractal
   shorten by up to 1,494 cycles on average.
 - Target 3 is missed. At the reset settings the total J of the one-CTU
   quality pictures is 1.37 to 1.51 times that of the model's exhaustive

@@ -685,10 +685,4 @@ abort                       abort at every stage, during an abort, with a
                             the other's open, then a bit-exact picture
 nominal against cycles      the nominal count of each CTU never below its
                             measured cycles, once the schedule meets it
-choice cover points         cover points in the checkers for a CU narrowed to
-                            the split and admitted, one narrowed to the split
-                            that takes the fallback, one narrowed to the
-                            unsplit CU, and a choice read for a CU on a bound
-                            of the margin, all hit by the ``rough_split_``
-                            tests
 ==========================  ==================================================

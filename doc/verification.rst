@@ -132,9 +132,8 @@ its streams, which must match the model's bit for bit, because a CU narrowed
 to another side codes other CU records, and the count and guard flags of the
 statistics beat follow the narrowed walk. The ``rough_split_`` tests hold
 floors on how often each side is kept, so a change that stops narrowing fails
-them. No checker carries a cover point for the choice, so the coverage report
-counts only its RTL lines and branches, and the test plan lists the cover
-points it needs.
+them. The checkers of tpz_rmd and tpz_tree carry its cover points (see
+Cover points).
 
 Coverage
 --------
@@ -182,9 +181,15 @@ Checker                     Cover points
                             all slots taken, a stalled descriptor
 ``tpz_rdo_chk``             both lanes with jobs in flight, a result stalled
                             on each lane
+``tpz_rmd_chk``             a rough split choice of each side written, a
+                            choice whose costs meet a nonzero margin exactly
 ``tpz_tree_chk``            a CTU handed to tpz_out while it still holds the
                             other half, both lanes committing in one cycle,
-                            results offered on both lanes in one cycle
+                            results offered on both lanes in one cycle, a
+                            CU narrowed to its unsplit hypothesis, the child
+                            of a CU narrowed to its split and admitted, and
+                            a CU narrowed to its split that takes the
+                            fallback
 ``tpz_out_chk``             each stream stalled on a ``tlast`` beat, the
                             first beat of a picture's first packet with
                             ``tuser`` on each stream, a picture done

@@ -284,9 +284,10 @@ Features not built yet:
   candidate. The five chroma candidates of those CUs go in two groups over
   the free scratch slots after the luma decision.
 - tpz_pre's depth ranges, TU depth limits and seeds are not used, and the
-  fast decisions (early RDO skip, RQT early termination) are not built, so
-  the search covers the picture's whole depth range. The early skip is
-  specified but not built.
+  fast decisions of the journal paper (early RDO skip, RQT early termination)
+  are not built, so the search covers the picture's whole depth range, which
+  only the rough split choice narrows. The early skip is specified but not
+  built.
 - Abort, AXI error responses (ignored), per-row QP, bank locking of the rate
   tables and the full register map are not built. A rate-table write takes
   effect at once, so a write while a CTU is in flight can change that CTU's
@@ -294,6 +295,18 @@ Features not built yet:
 
 Known weaknesses:
 
+- The random pictures of the harness never vary `ROUGH_SPLIT` or
+  `SPLIT_MARGIN`, so they all run the choice at its reset margin of 2. The
+  harness works out every choice again from the model's rough costs only in
+  the tests with `--expect-min`; elsewhere the choice rests on the bit-exact
+  streams and on the rmd unit tests.
+- Six tests whose floors count CUs that win unsplit or later chroma modes
+  name `rough_split=0`, so those paths are measured only without the choice.
+- The rough split choice adds 24,104 cells to tpz_rmd (408,096 at +237 ps in
+  `make synth-unit`, against 383,992 at +293 ps), most of them the 85 rough
+  costs that tpz_rmd_narrow keeps in flops. The worst path of tpz_tree_walk
+  fell from +1,017 to +308 ps (`make synth-unit`), on a chain of buffers on
+  the fanout of its depth register.
 - The loop path loads the next 8x8 CU in z-order ahead, and a loop job of
   any other CU (the first CU of a chain, or a CU after a jump in the walk)
   waits for its original, which only chain beats of its lane can delay, by

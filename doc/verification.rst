@@ -485,41 +485,41 @@ the check for those. The cut on ``rst_n`` is made in the pre-placement
 scripts of ``make synth`` alone, and ``make pnr`` times those paths.
 
 The figures below come from one uninterrupted ``make synth`` with
-``SYN_JOBS=3`` and ``SYN_MEMORY_KB=7000000`` on the RTL of this revision. All
-35 blocks finished, and the stitched timing fails by 27.7 ps. These figures,
-and those of ``make synth-unit`` below, were taken before the constraints
-gained clock uncertainty, a clock transition, a driving cell and an output
-load (see Place and route), and ``make synth`` has not been run since.
+``SYN_JOBS=3`` on the RTL of this revision, the rough split choice included,
+and on the constraints with clock uncertainty, a clock transition, a driving
+cell and an output load (see Place and route). All 35 blocks finished, and the
+stitched timing fails by 106.3 ps. The figures of ``make synth-unit`` below
+were taken before the constraints gained those terms, except where a row says
+otherwise.
 
 =========  ========  =========  =======  ======  ==========  ======  =================
 Unit       Blocks    Cells      Flops    Macros  Area (um2)  Slack   Longest block run
 =========  ========  =========  =======  ======  ==========  ======  =================
-tpz_ctl    1 of 1    38,204     7,907    0       5,906       +1,393  3.5 min, 0.3 GB
-tpz_fetch  1 of 1    52,445     5,847    65      28,760      +1,352  1.5 min, 0.7 GB
-tpz_pre    1 of 1    84,164     6,717    0       10,040      +1,007  4.5 min, 1.4 GB
-tpz_rmd    5 of 5    409,984    25,770   16      51,462      -28     4.5 min, 3.1 GB
-tpz_tree   4 of 4    364,082    36,080   167     96,731      +235    12.7 min, 2.8 GB
-tpz_rdo    21 of 21  3,164,563  142,753  274     414,673     +94     8.1 min, 1.6 GB
-tpz_out    1 of 1    9,705      1,551    0       1,345       +1,706  0.4 min, 0.2 GB
-tpz_top    1 of 1    0          0        0       0           +972    0.1 min, 0.2 GB
-Total      35 of 35  4,123,147  226,625  522     608,917     -28
+tpz_ctl    1 of 1    39,335     7,962    0       5,954       +1,270  0.8 min, 0.3 GB
+tpz_fetch  1 of 1    52,395     5,847    65      28,760      +1,244  0.5 min, 0.7 GB
+tpz_pre    1 of 1    84,502     6,717    0       10,061      +923    1.6 min, 1.4 GB
+tpz_rmd    5 of 5    428,878    28,906   16      54,088      -106    2.3 min, 3.1 GB
+tpz_tree   4 of 4    364,492    36,080   167     96,759      +58     5.6 min, 2.8 GB
+tpz_rdo    21 of 21  3,163,396  142,753  274     414,635     -25     3.0 min, 4.9 GB
+tpz_out    1 of 1    9,729      1,551    0       1,343       +1,608  0.1 min, 0.2 GB
+tpz_top    1 of 1    0          0        0       0           +843    0.0 min, 0.2 GB
+Total      35 of 35  4,142,727  229,816  522     611,601     -106
 =========  ========  =========  =======  ======  ==========  ======  =================
 
 Slack is in ps at 2,600 ps, the worst over the endpoints in the unit, and the
 row of tpz_top covers its outputs. Blocks count the distinct netlists, so the
 RDO blocks that both lanes share count once, while cells count every
-instance. The rough predictor, which ABC's area script could not map under
-8 GB before its rework, took 4.5 minutes and 3.1 GB. The stitched timing run
-took 7.2 minutes and 10.8 GB. With an 8 GB cap it ran out of memory, which is
-why it has a cap of its own (``SYN_TIME_MEMORY_KB``, 12 GB).
+instance. The stitched timing run took 4.1 minutes and 11.0 GB. With an 8 GB
+cap it ran out of memory, which is why it has a cap of its own
+(``SYN_TIME_MEMORY_KB``, 12 GB).
 
-Every failing endpoint is a position register (``s1_pos``) of the rough
-predictor, on paths from the state of tpz_rmd_score (worst -27.7 ps, total
-negative slack -109 ps). The paths from the loop's inverse short transform
-into both lanes' predictors, which failed by 163 ps before the loop store's
-lookup was registered a cycle ahead, now have +94 ps, and the path through
-tpz_tree_lanes into the edge banks' bypass flops no longer appears among the
-worst.
+The ten worst endpoints are position registers (``s1_pos``) of the rough
+predictor, on paths from the state of tpz_rmd_score (worst -106.3 ps, total
+negative slack -2,085 ps over the design). These paths failed by 27.7 ps
+before the clock uncertainty of 100 ps was added, and the rough split choice
+is not on them (tpz_rmd_narrow has +1,327 ps in ``make synth-unit``). The
+lane predictors of tpz_rdo have -24.8 ps, against +94 ps before the
+uncertainty. Only the ten worst paths were read, all of them in tpz_rmd.
 
 Units behind flat ports
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -532,13 +532,13 @@ pessimistic. The units that finished, at 2,600 ps at the slow corner:
 ========================  =========  ======  ======  ================
 Unit                      Cells      Flops   Macros  Worst slack (ps)
 ========================  =========  ======  ======  ================
-tpz_ctl                   41,923     7,907   0       +953
+tpz_ctl                   39,568     -       0       +866 (current constraints)
 tpz_fetch                 52,714     5,847   65      +952
 tpz_out                   10,598     1,582   0       +1,494
 tpz_pre                   74,216     6,717   0       +449
-tpz_tree, edge stubbed    307,470    25,006  92      +227
+tpz_tree, edge stubbed    261,888    -       -       +169 (current constraints)
 tpz_rmd, before           410,977    26,177  16      +353
-tpz_rmd                   383,992    25,770  16      +293
+tpz_rmd                   408,096    -       16      +237 (current constraints)
 tpz_rdo_cache             12,893     726     48      +1,474
 tpz_rdo_pred              185,808    4,140   0       +602
 tpz_rdo_fwd               108,572    2,975   0       +499

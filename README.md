@@ -160,7 +160,7 @@ build.
 | tpz_rmd cycles per CTU with every list at 10, depths {0,1} / {1,2} / {2,3} / {3,4} / 0 to 4 | 2,635 / 2,628 / 2,645 / 2,891 / 6,800 at most, the rough split pass included | `make test-rmd` (depth_*) |
 | Fetch period per CTU at 200-cycle latency, 1280x128 with packed strides and the luma base on a 4 KB boundary (chroma 64 bytes past one, Cr 128 bytes in 8-bit planar), P010 / 8-bit planar | 1,286 / 1,603 (budget 1,296 / 1,664) | `make test-fetch` (budget_p010, budget_planar8) |
 | The same over the layouts of a sweep of 3,780 runs over 14 sizes: strides on 64-byte multiples, the luma base 0 to 384 bytes past a 4 KB boundary in steps of 64, Cb 64 and Cr 128 bytes further past one; worst rows, P010 / 8-bit planar | 1,337 / 1,631 at 1280x128, 1,360 / 1,648 at most over the swept widths of an even number of CTUs (1920x128 / 4096x64), 1,405 / 1,717 at 1216x128 and 2,618 / 3,248 at 64x512. On these layouts the 8-bit budget holds for every width of an even number of CTUs, and the P010 budget where the luma base and stride are also multiples of 256 bytes and the picture is at most 1,352 wide. Other bases take longer (see Known issues) | `make perf` (layout_*, the worst rows of the sweep) |
-| Whole design at 2,600 ps, slow corner, setup only, before placement with paths from `rst_n` cut (the reset net is not buffered yet), on the constraints before their clock uncertainty, transition, driving cell and load were added, 35 of 35 blocks synthesized (cells, flops, macros, area, worst slack) | 4,123,147 cells, 226,625 flops, 522 macros, 608,917 um2, -27.7 ps; table per unit in `doc/verification.rst` | `make synth` (steps `synth-elab`, `synth-blocks`, `synth-time`) |
+| Whole design at 2,600 ps, slow corner, setup only, before placement with paths from `rst_n` cut (the reset net is not buffered yet), with clock uncertainty, transition, driving cell and load, 35 of 35 blocks synthesized (cells, flops, macros, area, worst slack) | 4,142,727 cells, 229,816 flops, 522 macros, 611,601 um2, -106.3 ps; table per unit in `doc/verification.rst` | `make synth` (steps `synth-elab`, `synth-blocks`, `synth-time`) |
 | Place and route of tpz_out (11,460 cells), stock OpenROAD flow to detailed route, extracted parasitics, setup and hold at the slow (WC) and fast (BC) corners with `rst_n` timed | every net routed, no router DRC violation, setup +897.2 / +1,352.1 ps and hold +70.7 / +31.5 ps at WC / BC | `make pnr` |
 | Place and route of tpz_ctl (53,504 cells after global route) | fails: detailed route runs out of memory at 11.8 GB under the 12 GB cap; after global route, setup -1.7 ps at `prdata[23]` and hold +31.1 ps | `make pnr` |
 | Gate-level reset from X in Icarus, every control output known after reset | tpz_out routed netlist, 8 outputs; tpz_ctl synthesized netlist, 4 outputs | `make gl-reset` (`GL_STAGE=synth` for tpz_ctl) |
@@ -252,10 +252,11 @@ Targets not met:
   cells, does not finish its detailed route within 12 GB, and its global
   route already misses setup by 1.7 ps at `prdata[23]`. Only tpz_out passes
   (`make pnr`).
-- The stitched timing run of `make synth` fails by 27.7 ps, on paths from
-  the state of tpz_rmd_score into the position registers of the rough
-  predictor. The failing paths from the loop's inverse short transform into
-  the lane predictors and tpz_tree_edge are fixed (+94 ps).
+- The stitched timing run of `make synth` fails by 106.3 ps (total negative
+  slack -2,085 ps), on paths from the state of tpz_rmd_score into the
+  position registers of the rough predictor, which failed by 27.7 ps before
+  the constraints gained their clock uncertainty of 100 ps. The lane
+  predictors of tpz_rdo fail by 24.8 ps on the same constraints.
 
 Features not built yet:
 
@@ -320,17 +321,16 @@ Known weaknesses:
 - The 4x4 loop turn is asserted only on loop jobs whose original was in the
   loop path's store when the lane took them. Holding background beats while
   the store loads made the {3,4} period about 100 cycles longer.
-- tpz_rmd is 383,992 cells at +293 ps (`make synth-unit`), of which its
-  predictor takes 114,339 and its SATD 111,019. Mapped flat by ABC's area
+- tpz_rmd is 408,096 cells at +237 ps (`make synth-unit`), of which its
+  predictor took 114,339 and its SATD 111,019 before the rough split choice. Mapped flat by ABC's area
   script, as `make synth` maps a block, tpz_rmd_pred fits in 3.2 GB (141,511
   cells, `make synth-unit` with `SYNTH_HIERARCHICAL=0 ABC_AREA=1`, measured
   before its lane products were shared per group). The eight short 4x4
   transforms of the lanes came to 579,184 cells in `make synth` before their
   rework, after which one forward unit is 33,109 cells (`make synth-unit`).
-  tpz_tree came to 307,470 cells with its
-  edge maps stubbed (`make synth-unit`), twice an older figure, for a reason
-  not yet looked into.
-- tpz_rdo is 3,164,563 of the design's 4,123,147 cells (`make synth`).
+  tpz_tree comes to 261,888 cells with its edge maps stubbed (`make
+  synth-unit`, on the constraints with clock uncertainty).
+- tpz_rdo is 3,163,396 of the design's 4,142,727 cells (`make synth`).
 - `.ci/run` has not been run on 2 cores. Its first phase is bound by the
   top-level list with coverage counters, whose tests add up to 4,463 s
   (`.ci/run` on 8 cores), about 37 minutes when spread over 2 cores. Its
@@ -375,7 +375,7 @@ Known weaknesses:
   top-level tests. The longest path from a lane's ready into tpz_tree now
   runs through the pool's data select and substitution into the lane
   register.
-- The stitched timing run of `make synth` needs 10.8 GB, above the 8 GB cap
+- The stitched timing run of `make synth` needs 11.0 GB, above the 8 GB cap
   of a block, under a cap of its own of 12 GB.
 - The original cache keeps two whole CTUs in 12 RAMs (184,320 bits), more
   than the architecture's two 32x32 quadrants plus chroma, because a CTU

@@ -314,13 +314,12 @@ The run ends with the phase times, the cache hits, the known failures (a test ma
 ``known=`` in its list runs and is listed, but does not fail CI) and the sum
 of every test program's count line.
 
-On 8 cores beside one synthesis run, with ccache, ``.ci/run`` in a fresh
-clone with an empty ``HOME`` took 24 minutes: 858 s for the first phase, 66 s
-for formal and 512 s for the mutants. Before ccache it took 36 minutes, 1,254
-s of them mutants. The top-level tests of the first phase add up to 4,463 s,
-and the longest are edge_1080p_stripe_mandel_p010_bd10_qp27 (308 s),
-ring_full_one_ctu (269 s), noise_p010_bd10_qp22 (157 s) and
-gradients_720p_stripe_p010_bd10_qp27 (150 s). Every run prints its five
+On 8 cores beside one place-and-route run, with an empty ccache, ``.ci/run``
+in a fresh clone with an empty ``HOME`` took 14 minutes: 464 s for the first
+phase, 13 s for formal and 340 s for the mutants. The top-level tests of the
+first phase add up to 2,291 s, and the longest are
+edge_1080p_stripe_mandel_p010_bd10_qp27 (144 s), ring_full_one_ctu (140 s),
+gradients_720p_stripe_p010_bd10_qp27 (91 s) and noise_p010_bd10_qp22 (86 s). Every run prints its five
 longest tests and the summed test time after each list.
 
 The mutant phase with ccache was timed as ``make mutants JOBS=2``, the form a

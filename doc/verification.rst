@@ -670,7 +670,9 @@ tpz_ctl drives and tpz_out reads. For tpz_out's 8,326 pins the pin placer
 needs a perimeter of 800 um, where 40% utilization gives 245 um, so both units
 are placed on a die of 240 um by 240 um instead.
 
-The figures below are of ``make pnr`` on this revision. Slack is in ps at
+The figures below are of ``make pnr``, tpz_out on the build before the rough
+split choice, which does not change it, and tpz_ctl on this revision with
+``PNR_UNITS=tpz_ctl PNR_CORES=3``. Slack is in ps at
 2,600 ps on extracted parasitics, with the total negative slack in
 parentheses, and cells count every instance but fill and tap cells.
 
@@ -678,14 +680,14 @@ parentheses, and cells count every instance but fill and tap cells.
 Unit     Cells    Unrouted  DRC  Setup WC      Hold WC     Setup BC      Hold BC
 =======  =======  ========  ===  ============  ==========  ============  =========
 tpz_out  11,460   0         0    +897.2 (0)    +70.7 (0)   +1,352.1 (0)  +31.5 (0)
-tpz_ctl  53,504   -         -    -1.7 (-1.7)   +31.1 (0)   -             -
+tpz_ctl  51,954   -         -    +2.9 (0)      +32.4 (0)   -             -
 =======  =======  ========  ===  ============  ==========  ============  =========
 
 tpz_ctl fails ``make pnr``, because its detailed route does not fit in
 12 GB. Its row gives the figures that the flow of ``make pnr`` reports after
 global routing (estimated parasitics, worst over both corners, every instance
-counted), where setup already fails by 1.7 ps at ``prdata[23]``, its one
-failing endpoint.
+counted), where setup meets by 2.9 ps at ``prdata[23]``. On the build
+before the rough split choice it failed there by 1.7 ps.
 
 The first runs of the detailed router, made with a 6 GB cap each so that both
 units could route side by side, ran out of memory at 5.8 GB in its first
@@ -693,7 +695,8 @@ iteration, and were continued from the global route with the 12 GB default,
 one unit after the other. tpz_out then took 9.1 GB and
 13 minutes with four threads to route with no violation left. tpz_ctl ran out
 of memory again in the first iteration, at 11.7 GB with four threads and at
-11.8 GB with two. Its die is sized for the pins, and a smaller die or pins on
+11.8 GB with two, and on this revision at 11.8 GB with three. Its die is
+sized for the pins, and a smaller die or pins on
 more than one layer per side may cut the router's memory, but neither has been
 tried yet.
 

@@ -162,7 +162,7 @@ build.
 | The same over the layouts of a sweep of 3,780 runs over 14 sizes: strides on 64-byte multiples, the luma base 0 to 384 bytes past a 4 KB boundary in steps of 64, Cb 64 and Cr 128 bytes further past one; worst rows, P010 / 8-bit planar | 1,337 / 1,631 at 1280x128, 1,360 / 1,648 at most over the swept widths of an even number of CTUs (1920x128 / 4096x64), 1,405 / 1,717 at 1216x128 and 2,618 / 3,248 at 64x512. On these layouts the 8-bit budget holds for every width of an even number of CTUs, and the P010 budget where the luma base and stride are also multiples of 256 bytes and the picture is at most 1,352 wide. Other bases take longer (see Known issues) | `make perf` (layout_*, the worst rows of the sweep) |
 | Whole design at 2,600 ps, slow corner, setup only, before placement with paths from `rst_n` cut (the reset net is not buffered yet), with clock uncertainty, transition, driving cell and load, 35 of 35 blocks synthesized (cells, flops, macros, area, worst slack) | 4,142,727 cells, 229,816 flops, 522 macros, 611,601 um2, -106.3 ps; table per unit in `doc/verification.rst` | `make synth` (steps `synth-elab`, `synth-blocks`, `synth-time`) |
 | Place and route of tpz_out (11,460 cells), stock OpenROAD flow to detailed route, extracted parasitics, setup and hold at the slow (WC) and fast (BC) corners with `rst_n` timed | every net routed, no router DRC violation, setup +897.2 / +1,352.1 ps and hold +70.7 / +31.5 ps at WC / BC | `make pnr` |
-| Place and route of tpz_ctl (53,504 cells after global route) | fails: detailed route runs out of memory at 11.8 GB under the 12 GB cap; after global route, setup -1.7 ps at `prdata[23]` and hold +31.1 ps | `make pnr` |
+| Place and route of tpz_ctl (51,954 cells after global route), with the rough split fields | fails: detailed route runs out of memory at 11.8 GB under the 12 GB cap; after global route, setup +2.9 ps at `prdata[23]` and hold +32.4 ps | `make pnr` (`PNR_UNITS=tpz_ctl`) |
 | Gate-level reset from X in Icarus, every control output known after reset | tpz_out routed netlist, 8 outputs; tpz_ctl synthesized netlist, 4 outputs | `make gl-reset` (`GL_STAGE=synth` for tpz_ctl) |
 | Formal proofs, unbounded | 5 of 5 proved | `make formal` |
 | Line / branch coverage of the RTL over the top-level tests | 97.3% / 97.6% | `make coverage` |
@@ -250,8 +250,9 @@ Targets not met:
   over every legal layout has been measured.
 - `make pnr` fails. tpz_ctl, the second of the two units under 40,000
   cells, does not finish its detailed route within 12 GB, and its global
-  route already misses setup by 1.7 ps at `prdata[23]`. Only tpz_out passes
-  (`make pnr`).
+  route meets setup by only 2.9 ps at `prdata[23]`. Only tpz_out passes
+  (`make pnr`, on the build before the rough split choice, which does not
+  touch tpz_out).
 - The stitched timing run of `make synth` fails by 106.3 ps (total negative
   slack -2,085 ps), on paths from the state of tpz_rmd_score into the
   position registers of the rough predictor, which failed by 27.7 ps before

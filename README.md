@@ -208,14 +208,13 @@ Targets not met:
   picture from 6,769 to 6,830 cycles on average and from 6,959 to 7,487 for
   the worst CTU (`make test-top`, cycles_target_noise_reset), and over the
   eight seeded noise pictures the largest mean from 6,899 to 7,030 and the
-  worst CTU from 7,800 to 7,832 (`make perf`, cycles_target_noise_seed*). The
-  pass of
-  tpz_rmd adds 37 cycles to the CTU time, which tpz_rmd sets in that range,
-  and the count, no longer spent on both sides of the first splits, admits
-  more work in some CTUs (2,453 mean against 2,432). The two-depth rows of
-  the same picture and of the seeded pictures move by at most 2 cycles, and
-  those of the fractal
-  shorten by up to 1,494 cycles on average.
+  worst CTU from 7,800 to 7,832 (`make perf`, cycles_target_noise_seed*).
+  The pass of tpz_rmd adds 37 cycles to the CTU time, which tpz_rmd sets in
+  that range, and the count, no longer spent on both sides of the first
+  splits, admits more work in some CTUs (2,453 mean against 2,432). The
+  two-depth rows of the same picture and of the seeded pictures move by at
+  most 2 cycles, and those of the fractal shorten by up to 1,494 cycles on
+  average.
 - Target 3 is missed. At the reset settings the total J of the one-CTU
   quality pictures is 1.37 to 1.51 times that of the model's exhaustive
   search on the fractal and 1.22 to 1.47 times on random flat 8x8 blocks, and
@@ -229,10 +228,10 @@ Targets not met:
   (`make quality-tool` with `guard=3100`), but the CTU period at the reset
   range rises to 7,993 cycles on the noise test picture and 7,272 on the
   fractal (`make perf`, cycles_target_*_reset_guard3100), so these limits
-  are not the reset values. What is left with every CU admitted comes from
-  the search itself: at most three luma candidates per PU (two for NxN PUs),
-  the transform split of the first-ranked candidate only and one level deep,
-  and rough lists of at most 10 of the 35 modes.
+  are not the reset values. The loss left with every CU admitted lies in the
+  search itself, which keeps at most three luma candidates per PU (two for
+  NxN PUs), tries the transform split of the first-ranked candidate only and
+  one level deep, and scores rough lists of at most 10 of the 35 modes.
 - The fetch budgets of 1,296 cycles per CTU in P010 and 1,664 in 8-bit
   planar hold only for some layouts. The layout sweep of `make perf`
   (layout_*) keeps the luma base within 384 bytes past a 4 KB boundary, and

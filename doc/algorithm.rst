@@ -338,12 +338,22 @@ Rough split choice
 ~~~~~~~~~~~~~~~~~~
 
 When ``ROUGH_SPLIT`` is set, the rough costs of a CTU narrow the split
-decision of its CUs before the encoder starts on it. This keeps the guard's
-budget for the side of a split that the rough search expects to win, where
-otherwise the first CUs of the walk would spend it on both sides and leave
-the rest of a detailed CTU to the fallback. Neither reference document has
-this step. The thesis fixes the depth range of a CTU in preprocessing, which
-the choice narrows further per CU.
+decision of its CUs before the encoder starts on it. A CU that the rough search
+expects to win whole explores no split, which saves the search of its
+children. A CU whose children are expected to win keeps both sides for the
+encoder, but its reserve and the coding it gets when the guard refuses its
+full search follow its children. A CTU whose budget runs out then codes the
+rest of a detailed area by smaller CUs rather than by one large CU. Neither
+reference document has this step. The thesis fixes the depth range of a CTU
+in preprocessing, which the choice narrows further per CU.
+
+Rough costs of different CU sizes are a weak guide to the encoder's decision.
+A small PU predicts well from original neighbours and its rough cost carries
+no residual, so the children often read cheaper than the CU. On 60-degree
+stripes with a period of 8 samples, for example, the children's rough cost is
+about half the CU's at every depth, while the encoder codes the CTU as one
+64x64 CU. The choice therefore never removes the unsplit hypothesis of a CU
+whose full search the guard admits.
 
 Let ``B`` of a searched PU be the ``Jrmd`` of its first candidate, doubled
 for 64x64 and 32x32 PUs because their SATD covers half of their 8x8 blocks.
@@ -358,21 +368,22 @@ The rough tree cost ``T`` of a reached inside CU is
 
 A *narrowed* CU is an inside CU of depth ``d < 3`` that has a 2Nx2N
 hypothesis and explores its split. With ``own`` its ``B``, ``kids`` the sum
-of ``T`` over its children and ``m = SPLIT_MARGIN``, it keeps
+of ``T`` over its children and ``m = SPLIT_MARGIN``, it is
 
-* its unsplit hypothesis alone (it explores no split) when
+* narrowed to its unsplit hypothesis (it explores no split) when
   ``16 * kids > (16 + m) * own``;
-* its split alone (its unsplit hypothesis is not coded) when
-  ``16 * own > (16 + m) * kids``;
-* both otherwise.
+* narrowed to its split when ``16 * own > (16 + m) * kids``;
+* left with both sides otherwise.
 
-The rough search and ``T`` take the CUs reached and their hypotheses as
-given under Which CUs are coded, before any narrowing. The choice uses only
-rough costs, so it is fixed for the whole CTU and does not depend on the guard
-or on any other encoder decision. 8x8 CUs are never
-narrowed. For example, with ``m = 2`` a 32x32 CU with ``own = 900`` keeps
-both sides for ``kids`` from 800 to 1,012, keeps its split alone below 800
-and its unsplit hypothesis alone above 1,012.
+A CU narrowed to its split is searched like one with both sides while the
+guard admits its full search, and otherwise codes its split alone (see
+Admission). The rough search and ``T`` take the CUs reached and their
+hypotheses as given under Which CUs are coded, before any narrowing. The
+choice uses only rough costs, so it is fixed for the whole CTU and does not
+depend on the guard or on any other encoder decision. 8x8 CUs are never
+narrowed. For example, with ``m = 3`` a 32x32 CU with ``own = 900`` keeps
+both sides for ``kids`` from 758 to 1,068, is narrowed to its split below 758
+and to its unsplit hypothesis above 1,068.
 
 Early RDO skip
 ~~~~~~~~~~~~~~
@@ -426,9 +437,9 @@ A CU is decided in this order.
    component, the derived mode taken from PU 0. ``PART_NXN`` is charged once.
    At 8x8 the 2Nx2N hypothesis wins a tie with NxN.
 5. **Split.** The four children are decided in z-scan order, each by these
-   same steps. The unsplit hypothesis wins a tie with the split. A CU that the
-   rough split choice narrowed to one side codes that side alone, unless the
-   guard gives it the fallback.
+   same steps. The unsplit hypothesis wins a tie with the split. A CU narrowed
+   to its unsplit hypothesis codes that side alone. A CU narrowed to its split
+   whose full search the guard refuses codes its split alone.
 
 The true MPMs follow the MPM section with the modes decided so far: outside the
 CU those are final, and inside it they are the hypothesis's own.
@@ -498,14 +509,17 @@ its unsplit beats 26 and its fallback beats 6.
 Reserve
 ^^^^^^^
 
-The fallback walk codes every CU that has a hypothesis by its fallback and
-explores no split below it. The *reserve* of a CU is what that walk charges
-for it, the fallback costs of the CU itself if it has a hypothesis, and
+The fallback walk codes every CU narrowed to its split by its children, and
+every other CU that has a hypothesis by its fallback, exploring no split below
+it. The *reserve* of a CU is what that walk charges for it: the fallback costs
+of the CU itself if it has a hypothesis and is not narrowed to its split, and
 otherwise the sum of the reserves of its children that are not wholly outside
 the picture. A CTU's reserve is that of its 64x64 CU, and every reserve has a
-chain part and a beat part. The largest chain reserve of any CTU is 64 times
-the fallback chain of an 8x8 CU, 2,176 when ``DEPTH_MIN`` is at most 3 and
-3,072 when it is 4.
+chain part and a beat part. The reserves of a CTU are known once its rough
+split choice is. Four children never cost less than their parent's fallback
+(chain 136, 280 and 864 against 70, 216 and 852, and equal beats), so the
+largest chain reserve of any CTU is 64 times the fallback chain of an 8x8 CU,
+2,176 when ``DEPTH_MIN`` is at most 3 and 3,072 when it is 4.
 
 The walk carries, for every CU it enters, the *rest* after it, which is the
 reserve of everything the CTU still has to code after the CU, together with
@@ -527,26 +541,22 @@ On entering a coded CU the walk decides in this order.
 
 1. A CU without a hypothesis (forced by ``DEPTH_MIN`` or the picture edge)
    adds nothing and walks its children.
-2. A CU that the rough split choice narrowed to its split codes no unsplit
-   hypothesis. It tries its split alone, costed at ``Rc`` and ``Rv`` below,
-   against ``GUARD_FALLBACK``. If it is admitted, it adds nothing to ``N`` or
-   ``M``, sets no flag and walks its children with its split flag coded as 1,
-   as in step 1. If not, it takes the fallback of step 3.
-3. Any other CU with a hypothesis tries its *full search*, costed with
-   ``t = 0``, against ``GUARD_FALLBACK``. If it is not admitted, the CU takes
-   the fallback: it codes its 2Nx2N hypothesis where it has one, and its NxN
-   hypothesis otherwise, with the first candidate of its store entry for luma
-   and for each PU, no transform split, and chroma index 4 alone. It explores
-   no split, and ``N`` and ``M`` grow by its fallback chain and beats. A CU
-   narrowed to its unsplit hypothesis counts here as a CU that explores no
-   split.
+2. Any other CU with a hypothesis tries its *full search*, costed with
+   ``t = 0``, against ``GUARD_FALLBACK``. A CU narrowed to its unsplit
+   hypothesis counts here as a CU that explores no split.
+3. If the full search is not admitted, a CU narrowed to its split takes its
+   *split alone*: it codes no unsplit hypothesis, adds nothing to ``N`` or
+   ``M`` and walks its children with its split flag coded as 1, as in step 1.
+   This needs no admission, because the CU's reserve is already the sum of its
+   children's. Any other CU takes the fallback: it codes its 2Nx2N hypothesis
+   where it has one, and its NxN hypothesis otherwise, with the first
+   candidate of its store entry for luma and for each PU, no transform split,
+   and chroma index 4 alone. It explores no split, and ``N`` and ``M`` grow by
+   its fallback chain and beats.
 4. A CU whose full search is admitted tries its transform split, costed with
    ``t = 1``, against ``GUARD_SPLIT``, when ``TU_SPLIT`` is set and the
    specification's other conditions for the split hold (Encoder decisions,
    step 2).
-
-Narrowing changes no reserve, because the fallback walk still codes a
-narrowed CU by its fallback.
 
 The cost of a full search includes the children's reserves when the CU
 explores its split. Let ``U`` and ``V`` be the unsplit chain and beats for the
@@ -569,8 +579,8 @@ Counting
 The counts grow as the walk admits work, in pre-order.
 
 * A fallback CU adds its fallback chain to ``N`` and beats to ``M``.
-* A CU narrowed to its split and admitted in step 2 adds nothing.
-* A CU whose full search is admitted in step 3 adds ``V`` to ``M``. One that
+* A CU that takes its split alone adds nothing.
+* A CU whose full search is admitted in step 2 adds ``V`` to ``M``. One that
   explores no split adds ``U`` to ``N``. One that explores its split and does
   not run beside its children adds ``U`` to ``N`` on entry and ``H`` after its
   last child. One that runs beside its children records ``P = N + U`` on entry,
@@ -580,7 +590,7 @@ The counts grow as the walk admits work, in pre-order.
 Each child is admitted again with its own rest, so a CU admitted on the
 strength of its children's reserves can still see a child take the fallback.
 Because every admission keeps the counts plus the rest within the limit, and
-the fallback of a CU never costs more than its reserve, ``N`` and
+neither the fallback nor the split alone of a CU costs more than its reserve, ``N`` and
 ``ceil(M / 2)`` never exceed ``GUARD_FALLBACK`` at the end of a CTU as long as
 the CTU's reserve fits, which the PUSH check of the interface ensures
 (``GUARD_SPLIT`` no higher than ``GUARD_FALLBACK``, and ``GUARD_FALLBACK`` no
@@ -600,7 +610,8 @@ The statistics beat of the syntax packet carries the count at the end of the
 CTU and two flags, so the model and the block must agree on them exactly. The
 split flag is set when a CU whose full search was admitted would have tried its
 transform split but was not admitted against ``GUARD_SPLIT``, and the fallback
-flag when a CU took the fallback.
+flag when a CU's full search was not admitted, whether it took the fallback or
+its split alone.
 
 Syntax stream
 -------------

@@ -112,7 +112,7 @@ Offset   Name            Access  Reset       Fields
 0x064    BASE_CR_HI      RW      0           bits 39:32 in 7:0
 0x068    STRIDE          RW      0           bits 15:0 luma stride, bits 31:16
                                              chroma stride, in bytes
-0x06C    PIC_SEARCH      RW      0x00002540  bits 2:0 ``DEPTH_MIN``, bits 6:4
+0x06C    PIC_SEARCH      RW      0x00003540  bits 2:0 ``DEPTH_MIN``, bits 6:4
                                              ``DEPTH_MAX``, bit 8 ``TU_SPLIT``,
                                              bit 9 ``STRONG_SMOOTH``, bit 10
                                              ``ROUGH_SPLIT``, bits 15:12
@@ -131,7 +131,8 @@ rewrite it at once for the next picture. The search settings in
 ``PIC_SEARCH`` to ``PIC_GUARD`` are defined in the algorithm specification
 (Search). Their reset values search every depth with the largest lists and
 RDO counts, try transform splits, narrow split decisions by rough cost with a
-margin of 2/16, and place both guard limits at 2,600 nominal cycles. The other shadow registers reset to zero, so a PUSH
+margin of 3/16, and place both guard limits at 2,600 nominal cycles. The
+other shadow registers reset to zero, so a PUSH
 straight after reset is refused for its picture size.
 
 Rate tables

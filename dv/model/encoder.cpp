@@ -59,6 +59,9 @@ class PictureEncoder : public CuCoder {
   const RoughPu& rough_pu(int depth, int x, int y) const;
 
   CuShape shape(int x, int y, int depth) const { return cu_shape(cfg_, x, y, depth); }
+  Narrow narrow(int x, int y, int depth) const {
+    return depth < 3 ? rough_.narrow[pu_index(depth, x % kCtuSize, y % kCtuSize)] : kNarrowNone;
+  }
   NominalCost reserve(int x, int y, int depth) const;
   bool admitted(const NominalCost& cost, const NominalCost& rest, uint32_t limit) const;
 
@@ -98,7 +101,7 @@ const RoughPu& PictureEncoder::rough_pu(int depth, int x, int y) const {
 NominalCost PictureEncoder::reserve(int x, int y, int depth) const {
   const CuShape cu = shape(x, y, depth);
   if (!cu.coded) return {};
-  if (cu.has_2nx2n) return fallback_cost(kCtuLog2 - depth);
+  if (cu.has_2nx2n && narrow(x, y, depth) != kNarrowSplit) return fallback_cost(kCtuLog2 - depth);
   if (cu.has_nxn) return nxn_fallback_cost();
   NominalCost sum;
   const int half = (kCtuSize >> depth) / 2;
@@ -125,9 +128,8 @@ Outcome PictureEncoder::decide_cu(int x, int y, int depth, const NominalCost& re
   const bool flag_coded = shape_of_cu.inside && log2_size > 3;
 
   // Rough split choice
-  const Narrow narrow = depth < 3 ? rough_.narrow[pu_index(depth, x % kCtuSize, y % kCtuSize)] : kNarrowNone;
-  const bool split_alone = narrow == kNarrowSplit;
-  const bool may_split = shape_of_cu.explores_split && narrow != kNarrowUnsplit;
+  const Narrow choice = narrow(x, y, depth);
+  const bool may_split = shape_of_cu.explores_split && choice != kNarrowUnsplit;
 
   // Children's reserves
   std::array<NominalCost, 4> child_reserve{};
@@ -140,10 +142,9 @@ Outcome PictureEncoder::decide_cu(int x, int y, int depth, const NominalCost& re
   }
 
   // Admission of the full search, then of the transform split
-  const bool beside = has_hypothesis && !split_alone && may_split && !beside_above;
+  bool beside = has_hypothesis && may_split && !beside_above;
   auto unsplit_of = [&](bool split) { return has_nxn ? nxn_unsplit_cost(has_2nx2n) : unsplit_cost(log2_size, split); };
   auto full_search = [&](bool split) {
-    if (split_alone) return children;
     const NominalCost unsplit = unsplit_of(split);
     if (!may_split) return unsplit;
     const uint32_t chain = beside ? std::max(unsplit.chain, children.chain) + kDecisionCycles
@@ -151,13 +152,19 @@ Outcome PictureEncoder::decide_cu(int x, int y, int depth, const NominalCost& re
     return NominalCost{chain, unsplit.beats + children.beats};
   };
   bool fallback = false;
+  bool split_alone = false;
   bool try_split = false;
   if (has_hypothesis) {
-    fallback = !admitted(full_search(false), rest, cfg_.guard_fallback);
-    const bool split_wanted = !fallback && !split_alone && cfg_.tu_split && has_2nx2n && !has_nxn;
+    const bool refused = !admitted(full_search(false), rest, cfg_.guard_fallback);
+    guard_fallback_reached_ = guard_fallback_reached_ || refused;
+
+    // A CU narrowed to its split needs no admission for its children, whose reserves are its own
+    split_alone = refused && choice == kNarrowSplit && may_split;
+    fallback = refused && !split_alone;
+    if (split_alone) beside = false;
+    const bool split_wanted = !refused && cfg_.tu_split && has_2nx2n && !has_nxn;
     try_split = split_wanted && admitted(full_search(true), rest, cfg_.guard_split);
     guard_split_reached_ = guard_split_reached_ || (split_wanted && !try_split);
-    guard_fallback_reached_ = guard_fallback_reached_ || fallback;
   }
   const bool explores_split = may_split && !fallback;
   const bool has_unsplit = has_hypothesis && (fallback || !split_alone);

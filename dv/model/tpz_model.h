@@ -29,7 +29,7 @@ struct PicConfig {
   uint32_t guard_split = 2600;
   uint32_t guard_fallback = 2600;
   bool rough_split = true;
-  int split_margin = 2;  // sixteenths
+  int split_margin = 3;  // sixteenths
 };
 
 struct Tables {

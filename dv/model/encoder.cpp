@@ -71,6 +71,7 @@ class PictureEncoder : public CuCoder {
   RoughCtu rough_;
   RoughCtu left_rough_;
   NominalCost count_;
+  std::array<bool, kPuIndexBase[3]> split_alone_{};
   bool guard_split_reached_ = false;
   bool guard_fallback_reached_ = false;
 };
@@ -78,6 +79,7 @@ class PictureEncoder : public CuCoder {
 CtuPackets PictureEncoder::encode_ctu(int ctu_x, int ctu_y, bool last) {
   rough_ = rough_search_ctu(cfg_, tables_, source_.planes[kLuma], ctu_x, ctu_y, ctu_x > 0 ? &left_rough_ : nullptr);
   count_ = NominalCost{};
+  split_alone_.fill(false);
   guard_split_reached_ = false;
   guard_fallback_reached_ = false;
   const Outcome outcome = decide_cu(kCtuSize * ctu_x, kCtuSize * ctu_y, 0, NominalCost{}, false);
@@ -87,6 +89,7 @@ CtuPackets PictureEncoder::encode_ctu(int ctu_x, int ctu_y, bool last) {
                                  guard_fallback_reached_);
   packets.chain_count = count_.chain;
   packets.beat_count = count_.beats;
+  packets.split_alone = split_alone_;
   left_rough_ = std::move(rough_);
   return packets;
 }
@@ -161,7 +164,10 @@ Outcome PictureEncoder::decide_cu(int x, int y, int depth, const NominalCost& re
     // A CU narrowed to its split needs no admission for its children, whose reserves are its own
     split_alone = refused && choice == kNarrowSplit && may_split;
     fallback = refused && !split_alone;
-    if (split_alone) beside = false;
+    if (split_alone) {
+      beside = false;
+      split_alone_[size_t(pu_index(depth, x % kCtuSize, y % kCtuSize))] = true;
+    }
     const bool split_wanted = !refused && cfg_.tu_split && has_2nx2n && !has_nxn;
     try_split = split_wanted && admitted(full_search(true), rest, cfg_.guard_split);
     guard_split_reached_ = guard_split_reached_ || (split_wanted && !try_split);

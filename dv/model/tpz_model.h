@@ -71,6 +71,10 @@ struct CtuPackets {
 
   // One entry per CU record
   std::vector<CuPath> paths;
+
+  // CUs of depth 0 to 2 that took their split alone, by the index of their 2Nx2N PU. Such a CU has
+  // no record of its own, so its path shows only here.
+  std::array<bool, 21> split_alone{};
 };
 
 using MemRead = std::function<uint8_t(uint64_t addr)>;

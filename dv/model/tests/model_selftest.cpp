@@ -649,7 +649,7 @@ Encoded encode_and_decode(PicConfig& cfg, const Layout& layout, const SampleValu
 
 void test_reset_settings() {
   const PicConfig cfg{};
-  const uint32_t search = 0x2540;
+  const uint32_t search = 0x3540;
   const uint32_t rmd_cap = 0xAAAAA;
   const uint32_t rdo_count = 0x2FE;
   const uint32_t guard = 0x0A280A28;
@@ -946,7 +946,8 @@ void test_guard_levels() {
 
 // Rough split choice
 
-// The specification's example with m = 2 and own = 900, the bounds at m = 0 and 15, and costs past 32 bits
+// The specification's example with m = 3 and own = 900, the same at m = 2, the bounds at m = 0 and 15, and
+// costs past 32 bits
 void test_split_choice_bounds() {
   struct Choice {
     uint64_t own;
@@ -955,7 +956,11 @@ void test_split_choice_bounds() {
     Narrow side;
   };
   const uint64_t large = uint64_t(1) << 40;
-  const Choice cases[] = {{900, 799, 2, kNarrowSplit},
+  const Choice cases[] = {{900, 757, 3, kNarrowSplit},
+                          {900, 758, 3, kNarrowNone},
+                          {900, 1068, 3, kNarrowNone},
+                          {900, 1069, 3, kNarrowUnsplit},
+                          {900, 799, 2, kNarrowSplit},
                           {900, 800, 2, kNarrowNone},
                           {900, 1012, 2, kNarrowNone},
                           {900, 1013, 2, kNarrowUnsplit},
@@ -1082,8 +1087,9 @@ void test_split_choice_fold() {
 
 // Flat mid-grey at QP 27 and 10 bits: every PU's B is planar's mode cost of 25 (test_rough_flat_tie),
 // doubled to 50 at 64x64 and 32x32. An 8x8 CU folds to min(25, 4 * 25) = 25, so each 16x16 CU keeps its
-// unsplit hypothesis alone (16 * 100 > 18 * 25), as do the 32x32 CUs (16 * 100 > 18 * 50) and the 64x64
-// CU (16 * 200 > 18 * 50). The walk codes one 64x64 CU with the transform split at 1288 and 2304.
+// unsplit hypothesis alone at the reset margin of 3 (16 * 100 > 19 * 25), as do the 32x32 CUs
+// (16 * 100 > 19 * 50) and the 64x64 CU (16 * 200 > 19 * 50). The walk codes one 64x64 CU with the
+// transform split at 1288 and 2304.
 void test_split_choice_flat() {
   PicConfig cfg{};
   cfg.qp = 27;
@@ -1108,113 +1114,6 @@ void test_split_choice_flat() {
   check(encoded.decoded, "decode path of the flat CTU");
 }
 
-// The checkerboard in {1,3} at both limits 2600. Every 32x32 and 16x16 CU is narrowed to its split, while
-// the reserves stay their fallbacks of 216 and 70 (34 for an 8x8 CU). With a, b and c the z-scan indices of
-// the 32x32, 16x16 and 8x8 CUs, 8x8 CU k = 16 * a + 4 * b + c is admitted with the transform split while
-// 48 * (k + 1) + 34 * (3 - c) + 70 * (3 - b) + 216 * (3 - a) <= 2600, which holds up to CU 47 at 2520.
-// The last 32x32 CU is then admitted at 2304 + 4 * 70 = 2584, but each of its 16x16 CUs sees 2650 with its
-// children's reserves of 4 * 34 against its own fallback of 70, so all four take the fallback. The CTU ends
-// at 2304 + 4 * 70 = 2584 and 48 * 32 + 4 * 24 = 1632. Without the choice the structure is that of the
-// mid-grey case of range {1,3}, which ends at 2594 and 3856.
-void test_split_choice_walk() {
-  for (bool rough_split : {true, false}) {
-    PicConfig cfg{};
-    cfg.qp = 30;
-    cfg.depth_min = 1;
-    cfg.depth_max = 3;
-    cfg.rough_split = rough_split;
-    const Encoded encoded = encode_and_decode(cfg, {64, 64, false, true}, checker_value);
-    const CtuPackets& ctu = encoded.ctus[0];
-    const std::string name = rough_split ? "checkerboard in {1,3}" : "checkerboard in {1,3} without the choice";
-    if (!rough_split) {
-      check(ctu.chain_count == 2594 && ctu.beat_count == 3856 && ctu.guard_split_reached && ctu.guard_fallback_reached,
-            name + " counts as mid-grey");
-      continue;
-    }
-
-    const RoughCtu rough = rough_search_picture(cfg, Tables::defaults(), encoded.memory.expected[kLuma])[0];
-    bool all_split = rough.narrow[0] == kNarrowNone;
-    for (int index = 1; index < kPuIndexBase[3]; ++index) all_split = all_split && rough.narrow[index] == kNarrowSplit;
-    check(all_split, name + ": 32x32 and 16x16 CUs narrowed to the split");
-
-    // 8x8 CUs carry the flags of the splits they open, the fallbacks their own 0 after the 32x32 CU's 1
-    const PacketRecords records = parse_records(ctu.syn);
-    bool walk_ok = records.cus.size() == 52 && ctu.paths.size() == 52;
-    for (size_t index = 0; walk_ok && index < records.cus.size(); ++index) {
-      const CuRecord& cu = records.cus[index];
-      const CuPath& path = ctu.paths[index];
-      if (index < 48) {
-        const size_t opened = index % 16 == 0 ? (index == 0 ? 3 : 2) : index % 4 == 0 ? 1 : 0;
-        walk_ok = cu.log2_size == 3 && cu.split_flags == std::vector<bool>(opened, true) && path.full_search &&
-                  path.tu_split_tried;
-      } else {
-        const int quarter = int(index) - 48;
-        const std::vector<bool> flags = quarter == 0 ? std::vector<bool>{true, false} : std::vector<bool>{false};
-        walk_ok = cu.log2_size == 4 && 8 * cu.x8 == 32 + 16 * (quarter & 1) && 8 * cu.y8 == 32 + 16 * (quarter >> 1) &&
-                  cu.split_flags == flags && !path.full_search && path.has_2nx2n && cu.chroma_index == 4;
-      }
-    }
-    check(walk_ok, name + ": 48 8x8 CUs with the transform split, then four 16x16 fallbacks");
-    check(ctu.chain_count == 2584 && ctu.beat_count == 1632 && ctu.nominal_count == 2584 &&
-              !ctu.guard_split_reached && ctu.guard_fallback_reached,
-          name + " ends at 2584 and 1632");
-    check(encoded.decoded, "decode path, " + name);
-  }
-}
-
-// Coded CUs against the choice: a reached CU narrowed to its unsplit hypothesis is one CU record, and one
-// narrowed to its split has a record of its own size only when it takes the fallback. A CU inside a larger
-// CU record was never reached.
-void test_split_choice_records() {
-  const SampleValue pictures[] = {pattern_values(kNoise, 9), checker_value, pattern_values(kGradient, 0)};
-  bool ok = true;
-  int narrowed = 0;
-  for (const SampleValue& value : pictures) {
-    for (int depth_min = 0; depth_min <= 2; ++depth_min) {
-      for (int depth_max = depth_min + 1; depth_max <= 4; ++depth_max) {
-        for (uint32_t limit : {guard_fallback_floor(depth_min), 2600u, 65535u}) {
-          PicConfig cfg{};
-          cfg.qp = 27;
-          cfg.depth_min = depth_min;
-          cfg.depth_max = depth_max;
-          cfg.guard_fallback = limit;
-          cfg.guard_split = limit / 2;
-          const Encoded encoded = encode_and_decode(cfg, {120, 72, false, true}, value);
-          const std::vector<RoughCtu> rough =
-              rough_search_picture(cfg, Tables::defaults(), encoded.memory.expected[kLuma]);
-          for (size_t index = 0; index < encoded.ctus.size(); ++index) {
-            const PacketRecords records = parse_records(encoded.ctus[index].syn);
-            const std::vector<CuPath>& paths = encoded.ctus[index].paths;
-            for (int pu = 0; pu < kPuIndexBase[3]; ++pu) {
-              const Narrow side = rough[index].narrow[pu];
-              if (side == kNarrowNone) continue;
-              const RoughPu& cu = rough[index].pus[pu];
-              int own = -1;
-              bool covered = false;
-              for (size_t record = 0; record < records.cus.size(); ++record) {
-                const CuRecord& found = records.cus[record];
-                const int size = 8 << (found.log2_size - 3);
-                if (8 * found.x8 == cu.x && 8 * found.y8 == cu.y && size == cu.size) own = int(record);
-                covered = covered || (size > cu.size && cu.x >= 8 * found.x8 && cu.x < 8 * found.x8 + size &&
-                                      cu.y >= 8 * found.y8 && cu.y < 8 * found.y8 + size);
-              }
-              if (covered) continue;
-              ++narrowed;
-              if (side == kNarrowUnsplit) {
-                ok = ok && own >= 0 && !paths[size_t(own)].split_explored;
-              } else {
-                ok = ok && (own < 0 || !paths[size_t(own)].full_search);
-              }
-            }
-          }
-          ok = ok && encoded.decoded;
-        }
-      }
-    }
-  }
-  check(ok && narrowed > 0, "narrowed CUs code their own side or the fallback");
-}
-
 // Syntax and reconstruction packets of a picture in one number
 uint64_t packet_digest(const std::vector<CtuPackets>& ctus) {
   uint64_t hash = 14695981039346656037ull;
@@ -1229,6 +1128,232 @@ uint64_t packet_digest(const std::vector<CtuPackets>& ctus) {
     for (const Beat& beat : ctu.rec) mix(beat.data);
   }
   return hash;
+}
+
+// Checkerboard CTU in {1,3} with both limits at the same value, its rough split choice and its walk
+struct CheckerWalk {
+  Encoded encoded;
+  RoughCtu rough;
+};
+
+CheckerWalk checker_walk(uint32_t limit, bool rough_split) {
+  PicConfig cfg{};
+  cfg.qp = 30;
+  cfg.depth_min = 1;
+  cfg.depth_max = 3;
+  cfg.guard_split = limit;
+  cfg.guard_fallback = limit;
+  cfg.rough_split = rough_split;
+  CheckerWalk walk;
+  walk.encoded = encode_and_decode(cfg, {64, 64, false, true}, checker_value);
+  walk.rough = rough_search_picture(cfg, Tables::defaults(), walk.encoded.memory.expected[kLuma])[0];
+  return walk;
+}
+
+bool split_alone_at(const CtuPackets& ctu, const std::vector<int>& indices) {
+  std::array<bool, kPuIndexBase[3]> expected{};
+  for (int index : indices) expected[size_t(index)] = true;
+  return ctu.split_alone == expected;
+}
+
+// 8x8 CU records of the 32x32 CUs from first_quadrant on, all coded by their split alone: each opens the
+// splits above it that start at its position, and none tries the transform split
+bool split_alone_records(const CtuPackets& ctu, size_t first_record, int first_quadrant) {
+  const PacketRecords records = parse_records(ctu.syn);
+  if (records.cus.size() != first_record + size_t(16 * (4 - first_quadrant))) return false;
+  for (size_t index = first_record; index < records.cus.size(); ++index) {
+    const int k = int(index - first_record) + 16 * first_quadrant;
+    const int x = 32 * ((k >> 4) & 1) + 16 * ((k >> 2) & 1) + 8 * (k & 1);
+    const int y = 32 * (k >> 5) + 16 * ((k >> 3) & 1) + 8 * ((k >> 1) & 1);
+    const size_t opened = k % 16 == 0 ? 2 : k % 4 == 0 ? 1 : 0;
+    const CuRecord& cu = records.cus[index];
+    const CuPath& path = ctu.paths[index];
+    if (cu.log2_size != 3 || 8 * cu.x8 != x || 8 * cu.y8 != y || cu.split_flags != std::vector<bool>(opened, true) ||
+        !path.full_search || path.tu_split_tried || path.split_explored || !path.has_2nx2n) {
+      return false;
+    }
+  }
+  return true;
+}
+
+// The checkerboard in {1,3} narrows every 32x32 and 16x16 CU to its split, so the reserves follow the 8x8
+// CUs at 34 and 6: 136 and 24 for a 16x16 CU, 544 and 96 for a 32x32 CU and 2176 and 384 for the CTU, whose
+// 64x64 CU has no hypothesis. The beats never bind here.
+//
+// At both limits 2600, 32x32 CU 0 runs beside its children and is admitted with the transform split at
+// max(338, 544) + 4 + 3 * 544 = 2180. Its 16x16 CUs 0 and 1 are admitted with the split at 128 + 136 + 4
+// and a rest of 1636 + 136 * (3 - b), at 2312 and 2500, and with their 8x8 CUs at 48 each add 324 and
+// 320. 16x16 CU 2 is refused at 648 + 210 + 1772 = 2630 and takes its split alone. Its 8x8 CUs take the
+// transform split at 2570, 2584 and 2598, and the fourth is refused it at 2612 and admitted without it
+// at 2598. 16x16 CU 3 is refused at 826 + 210 + 1636 = 2672, and its 8x8 CUs are admitted without the
+// transform split at 34 each. The 32x32 CU ends at max(962, 338) + 4 = 966. 32x32 CU 1 is then refused at 966 + 548 + 1088 = 2602, and the first of its
+// 16x16 CUs, now beside their children, at 966 + 140 + 1496 = 2602. Every later 8x8 CU is admitted at
+// N + 34 + rest = 2598 without the transform split (2612), so the CTU ends at 966 + 48 * 34 = 2598 and
+// 640 + 2 * 320 + 3 * 32 + 5 * 28 + 48 * 28 = 2860. Without the choice the structure is that of the
+// mid-grey case of range {1,3}, which ends at 2594 and 3856.
+void test_split_choice_walk() {
+  const CheckerWalk off = checker_walk(2600, false);
+  check(off.encoded.ctus[0].chain_count == 2594 && off.encoded.ctus[0].beat_count == 3856 &&
+            off.encoded.ctus[0].guard_split_reached && off.encoded.ctus[0].guard_fallback_reached,
+        "checkerboard in {1,3} without the choice counts as mid-grey");
+
+  const CheckerWalk walk = checker_walk(2600, true);
+  const CtuPackets& ctu = walk.encoded.ctus[0];
+  bool all_split = walk.rough.narrow[0] == kNarrowNone;
+  for (int index = 1; index < kPuIndexBase[3]; ++index) {
+    all_split = all_split && walk.rough.narrow[index] == kNarrowSplit;
+  }
+  check(all_split, "checkerboard in {1,3}: 32x32 and 16x16 CUs narrowed to the split");
+
+  check(split_alone_at(ctu, {2, 3, 4, 7, 8, 9, 10, 11, 12, 13, 14, 15, 16, 17, 18, 19, 20}),
+        "checkerboard in {1,3}: 16x16 CUs 2 and 3 and the last three 32x32 CUs take their split alone");
+  check(ctu.chain_count == 2598 && ctu.beat_count == 2860 && ctu.nominal_count == 2598 && ctu.guard_split_reached &&
+            ctu.guard_fallback_reached,
+        "checkerboard in {1,3} ends at 2598 and 2860");
+
+  // The last three 32x32 CUs and 16x16 CUs 2 and 3 of the first are coded by their split alone
+  const PacketRecords records = parse_records(ctu.syn);
+  bool records_ok = records.cus.size() >= 56 && split_alone_records(ctu, records.cus.size() - 48, 1);
+  for (size_t index = records.cus.size() - 56; records_ok && index < records.cus.size() - 48; ++index) {
+    const int k = int(index + 56 - records.cus.size());
+    const CuRecord& cu = records.cus[index];
+    const std::vector<bool> flags(k % 4 == 0 ? 1 : 0, true);
+    records_ok = cu.log2_size == 3 && 8 * cu.x8 == 8 * (k & 1) + 16 * (k >> 2) &&
+                 8 * cu.y8 == 16 + 8 * ((k >> 1) & 1) && cu.split_flags == flags && ctu.paths[index].full_search &&
+                 ctu.paths[index].tu_split_tried == (k < 3);
+  }
+
+  // 16x16 CUs 0 and 1 of the first 32x32 CU searched both sides in full with the transform split
+  for (size_t index = 0; records_ok && index + 56 < records.cus.size(); ++index) {
+    const CuPath& path = ctu.paths[index];
+    const bool whole = records.cus[index].log2_size == 4;
+    records_ok =
+        records.cus[index].log2_size <= 4 && path.full_search && path.tu_split_tried && path.split_explored == whole;
+  }
+  check(records_ok, "checkerboard in {1,3}: CU records of the admitted CUs and of the split alone");
+  check(walk.encoded.decoded, "decode path, checkerboard in {1,3}");
+}
+
+// With both limits at 65535 every CU is admitted, so a CU narrowed to its split codes both sides as one
+// left with both, and the packets are those with ROUGH_SPLIT clear. Each 32x32 CU runs beside its 16x16
+// CUs, which add 128 + 4 * 48 + 4 = 324 and 192 + 4 * 32 = 320 each, so the CTU ends at
+// 4 * (max(338, 4 * 324) + 4) = 5200 and 4 * (640 + 4 * 320) = 7680.
+void test_split_choice_admitted() {
+  const CheckerWalk walk = checker_walk(65535, true);
+  const CheckerWalk off = checker_walk(65535, false);
+  const CtuPackets& ctu = walk.encoded.ctus[0];
+  check(packet_digest(walk.encoded.ctus) == packet_digest(off.encoded.ctus) && walk.encoded.decoded,
+        "admitted CUs narrowed to the split code the packets of ROUGH_SPLIT clear");
+  check(ctu.chain_count == 5200 && ctu.beat_count == 7680 && ctu.nominal_count == 5200 && !ctu.guard_split_reached &&
+            !ctu.guard_fallback_reached && split_alone_at(ctu, {}),
+        "checkerboard in {1,3} without limits ends at 5200 and 7680");
+
+  // Some CU narrowed to its split keeps its unsplit hypothesis against the split
+  const PacketRecords records = parse_records(ctu.syn);
+  bool unsplit_kept = false;
+  for (size_t index = 0; index < records.cus.size(); ++index) {
+    const CuRecord& cu = records.cus[index];
+    if (cu.log2_size == 3) continue;
+    const int depth = 6 - cu.log2_size;
+    unsplit_kept = unsplit_kept || (walk.rough.narrow[size_t(pu_index(depth, 8 * cu.x8, 8 * cu.y8))] == kNarrowSplit &&
+                                    ctu.paths[index].full_search && ctu.paths[index].split_explored);
+  }
+  check(unsplit_kept, "a CU narrowed to its split and admitted can keep its unsplit hypothesis");
+}
+
+// At the lowest GUARD_FALLBACK, 2184 with the split limit the same, the checkerboard's CTU reserve of
+// 64 * 34 = 2176 leaves 8. 32x32 CU 0 is admitted at 548 + 3 * 544 = 2180, and its 16x16 CUs are refused at
+// 210 + 1636 + 408 = 2254 and take their split alone. Their 8x8 CUs are admitted without the transform
+// split at N + 34 + rest = 2180 (2194 with it), and CU 0 ends at max(16 * 34, 338) + 4 = 548. 32x32 CU 1
+// is admitted at 548 + 548 + 2 * 544 = 2184, its 16x16 CUs are refused at 2258, its 8x8 CUs are admitted
+// at 2184 (2198 with the transform split), and it ends at 1096. CU 2 is refused at
+// 1096 + 548 + 544 = 2188, because its rest holds CU 3 at the sum of its children's reserves. At CU 3's
+// own fallback of 216 it would have been admitted at 1860. CUs 2 and 3 and their 16x16 CUs take the split
+// alone (each 16x16 CU at 2188 beside its children), and their 8x8 CUs fit at 2184. The CTU ends at
+// 1096 + 32 * 34 = 2184, exactly GUARD_FALLBACK, and 2 * (640 + 16 * 28) + 32 * 28 = 3072.
+void test_split_choice_floor() {
+  const CheckerWalk walk = checker_walk(2184, true);
+  const CtuPackets& ctu = walk.encoded.ctus[0];
+  check(split_alone_at(ctu, {3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15, 16, 17, 18, 19, 20}),
+        "the rest of a later 32x32 CU holds the children's reserves of the CUs narrowed to the split");
+  check(ctu.chain_count == 2184 && ctu.beat_count == 3072 && ctu.nominal_count == 2184 && ctu.guard_split_reached &&
+            ctu.guard_fallback_reached,
+        "checkerboard at the lowest GUARD_FALLBACK ends at 2184 and 3072");
+  check(split_alone_records(ctu, parse_records(ctu.syn).cus.size() - 32, 2) && walk.encoded.decoded,
+        "checkerboard at the lowest GUARD_FALLBACK: 8x8 CU records of the split alone");
+
+  // Every limit up to the full search of the whole CTU
+  bool within = true;
+  for (uint32_t limit = 2184; limit <= 5200; limit += 104) {
+    const CheckerWalk other = checker_walk(limit, true);
+    const CtuPackets& end = other.encoded.ctus[0];
+    within = within && end.chain_count <= limit && (end.beat_count + 1) / 2 <= limit && other.encoded.decoded;
+  }
+  check(within, "a CTU narrowed to the split ends within GUARD_FALLBACK from 2184 to 5200");
+}
+
+// Coded CUs against the choice. A reached CU narrowed to its unsplit hypothesis is one CU record, coded by
+// its full search or its fallback. One narrowed to its split is never coded by the fallback: either its
+// full search was admitted and its own record, if any, explored the split, or it took its split alone,
+// has no record of its own and set the fallback flag. A CU inside a larger CU record lost with the split
+// it belongs to and is not counted.
+void test_split_choice_records() {
+  const SampleValue pictures[] = {pattern_values(kNoise, 9), checker_value, pattern_values(kGradient, 0)};
+  bool ok = true;
+  int narrowed = 0;
+  int alone = 0;
+  int admitted = 0;
+  for (const SampleValue& value : pictures) {
+    for (int depth_min = 0; depth_min <= 2; ++depth_min) {
+      for (int depth_max = depth_min + 1; depth_max <= 4; ++depth_max) {
+        for (uint32_t limit : {guard_fallback_floor(depth_min), 2600u, 65535u}) {
+          PicConfig cfg{};
+          cfg.qp = 27;
+          cfg.depth_min = depth_min;
+          cfg.depth_max = depth_max;
+          cfg.guard_fallback = limit;
+          cfg.guard_split = limit / 2;
+          const Encoded encoded = encode_and_decode(cfg, {120, 72, false, true}, value);
+          const std::vector<RoughCtu> rough =
+              rough_search_picture(cfg, Tables::defaults(), encoded.memory.expected[kLuma]);
+          for (size_t index = 0; index < encoded.ctus.size(); ++index) {
+            const CtuPackets& ctu = encoded.ctus[index];
+            const PacketRecords records = parse_records(ctu.syn);
+            for (int pu = 0; pu < kPuIndexBase[3]; ++pu) {
+              const Narrow side = rough[index].narrow[pu];
+              const bool split_alone = ctu.split_alone[size_t(pu)];
+              ok = ok && (!split_alone || (side == kNarrowSplit && limit != 65535u && ctu.guard_fallback_reached));
+              if (side == kNarrowNone) continue;
+              const RoughPu& cu = rough[index].pus[pu];
+              int own = -1;
+              bool covered = false;
+              for (size_t record = 0; record < records.cus.size(); ++record) {
+                const CuRecord& found = records.cus[record];
+                const int size = 8 << (found.log2_size - 3);
+                if (8 * found.x8 == cu.x && 8 * found.y8 == cu.y && size == cu.size) own = int(record);
+                covered = covered || (size > cu.size && cu.x >= 8 * found.x8 && cu.x < 8 * found.x8 + size &&
+                                      cu.y >= 8 * found.y8 && cu.y < 8 * found.y8 + size);
+              }
+              if (covered) continue;
+              ++narrowed;
+              if (side == kNarrowUnsplit) {
+                ok = ok && own >= 0 && !ctu.paths[size_t(own)].split_explored;
+              } else if (split_alone) {
+                ++alone;
+                ok = ok && own < 0;
+              } else {
+                ++admitted;
+                ok = ok && (own < 0 || (ctu.paths[size_t(own)].full_search && ctu.paths[size_t(own)].split_explored));
+              }
+            }
+          }
+          ok = ok && encoded.decoded;
+        }
+      }
+    }
+  }
+  check(ok && narrowed > 0 && alone > 0 && admitted > 0,
+        "narrowed CUs code their unsplit side or its fallback, both sides or their split alone");
 }
 
 // With ROUGH_SPLIT clear the packets are those of the search before the choice. The digests were taken from
@@ -1548,6 +1673,8 @@ int main() {
   test_split_choice_fold();
   test_split_choice_flat();
   test_split_choice_walk();
+  test_split_choice_admitted();
+  test_split_choice_floor();
   test_split_choice_records();
   test_rough_split_off();
   test_implicit_split();

@@ -32,7 +32,7 @@ constexpr uint32_t kPicRdoCount = 0x074;
 constexpr uint32_t kPicGuard = 0x078;
 
 // Reset values of the search settings
-constexpr uint32_t kPicSearchReset = 0x00002540;
+constexpr uint32_t kPicSearchReset = 0x00003540;
 constexpr uint32_t kPicRmdCapReset = 0x000aaaaa;
 constexpr uint32_t kPicRdoCountReset = 0x000002fe;
 constexpr uint32_t kPicGuardReset = 0x0a280a28;

@@ -45,6 +45,7 @@ struct SearchStats {
 
   // Rough split choice, over the CUs of depth 0 to 2 in the coded tree
   int narrow_split = 0;
+  int narrow_split_alone = 0;
   int narrow_fallback = 0;
   int narrow_unsplit = 0;
   int narrow_both = 0;
@@ -88,6 +89,7 @@ struct SearchStats {
             {"nxn_chroma_dm_right", nxn_chroma_dm_right},
             {"nxn_chroma_dm_bottom", nxn_chroma_dm_bottom},
             {"narrow_split", narrow_split},
+            {"narrow_split_alone", narrow_split_alone},
             {"narrow_fallback", narrow_fallback},
             {"narrow_unsplit", narrow_unsplit},
             {"narrow_both", narrow_both},
@@ -123,6 +125,7 @@ struct SearchStats {
     nxn_chroma_dm_right += other.nxn_chroma_dm_right;
     nxn_chroma_dm_bottom += other.nxn_chroma_dm_bottom;
     narrow_split += other.narrow_split;
+    narrow_split_alone += other.narrow_split_alone;
     narrow_fallback += other.narrow_fallback;
     narrow_unsplit += other.narrow_unsplit;
     narrow_both += other.narrow_both;
@@ -144,17 +147,17 @@ struct SearchStats {
                   "16x16 parent %d, CTUs of NxN and larger CUs %d, chroma legal only for a later "
                   "winner at 8x8 to 64x64 %d/%d/%d/%d, at the right edge %d, at the bottom edge %d, "
                   "NxN derived chroma off the 2Nx2N list %d, at the right edge %d, at the bottom "
-                  "edge %d, narrowed to the split %d (fallback %d), to the unsplit CU %d, both "
-                  "kept %d, narrowed at 64x64/32x32/16x16 %d/%d/%d, CUs across the edge %d, costs on a "
-                  "margin bound %d",
+                  "edge %d, narrowed to the split %d (split alone %d), to the unsplit CU %d, "
+                  "both kept %d, fallbacks of those %d, narrowed at 64x64/32x32/16x16 %d/%d/%d, "
+                  "CUs across the edge %d, costs on a margin bound %d",
                   ctus, guarded_ctus, nxn_cus, nxn_pu_rank[0], nxn_pu_rank[1], nxn_switches,
                   nxn_mixed_cus, nxn_lost, split8_trials, split8_won, split8_other_rank,
                   other_rank[0], other_rank[1], other_rank[2], other_rank[3], chroma34,
                   unsplit_won, nxn_under_parent, mixed_ctus, later_chroma[0], later_chroma[1],
                   later_chroma[2], later_chroma[3], later_chroma_right, later_chroma_bottom,
                   nxn_chroma_dm, nxn_chroma_dm_right, nxn_chroma_dm_bottom, narrow_split,
-                  narrow_fallback, narrow_unsplit, narrow_both, narrowed[0], narrowed[1],
-                  narrowed[2], edge_cus, margin_ties);
+                  narrow_split_alone, narrow_unsplit, narrow_both, narrow_fallback, narrowed[0],
+                  narrowed[1], narrowed[2], edge_cus, margin_ties);
     return line;
   }
 };
@@ -276,9 +279,12 @@ class RoughChoice {
 
 // The model's choice must equal the one worked out here. The CUs of the coded tree, those that hold
 // a CU record of their own size or smaller, are then counted by the side they kept. A CU narrowed
-// to its split that is coded whole must have taken the fallback.
+// to its split never takes the fallback. Only such a CU takes its split alone, which leaves it no
+// record of its own and sets the fallback flag, and a record of its own size shows both sides
+// searched in full.
 inline void count_rough_choice(SearchStats& stats, const SyntaxView& view,
-                               const std::vector<tpz::CuPath>& paths, const tpz::RoughCtu& rough,
+                               const std::vector<tpz::CuPath>& paths,
+                               const std::array<bool, 21>& split_alone, const tpz::RoughCtu& rough,
                                const tpz::PicConfig& config, int ctu_x, int ctu_y) {
   const RoughChoice choice(rough, config, ctu_x, ctu_y);
   const char* names[3] = {"both", "unsplit", "split"};
@@ -302,6 +308,10 @@ inline void count_rough_choice(SearchStats& stats, const SyntaxView& view,
                                std::to_string(y) + ") size " + std::to_string(size) +
                                " narrowed to " + names[narrow] + ", expected " +
                                names[choice.narrow(index)]);
+      if (split_alone[size_t(index)] && narrow != tpz::kNarrowSplit)
+        throw std::logic_error(std::string("CU at (") + std::to_string(x) + "," +
+                               std::to_string(y) + ") size " + std::to_string(size) +
+                               " narrowed to " + names[narrow] + " takes its split alone");
       if (choice.outside(x, y)) continue;
 
       // In the coded tree when a record at or below its size lies in it, whole when one fills it
@@ -322,8 +332,10 @@ inline void count_rough_choice(SearchStats& stats, const SyntaxView& view,
 
       std::string where = "CU at (" + std::to_string(x) + "," + std::to_string(y) + ") size " +
                           std::to_string(size) + " narrowed to the ";
+      const bool fallback = whole >= 0 && !paths[size_t(whole)].full_search;
       if (narrow == tpz::kNarrowNone) {
         ++stats.narrow_both;
+        stats.narrow_fallback += fallback;
         stats.margin_ties += choice.tie(index);
         continue;
       }
@@ -332,23 +344,30 @@ inline void count_rough_choice(SearchStats& stats, const SyntaxView& view,
         if (whole < 0 || paths[size_t(whole)].split_explored)
           throw std::logic_error(where + "unsplit CU explores its split");
         ++stats.narrow_unsplit;
-      } else if (whole < 0) {
-        ++stats.narrow_split;
+        stats.narrow_fallback += fallback;
+      } else if (split_alone[size_t(index)]) {
+        if (whole >= 0)
+          throw std::logic_error(where + "split takes its split alone but is coded whole");
+        if (!view.fallback_guard)
+          throw std::logic_error(where + "split takes its split alone without the fallback flag");
+        ++stats.narrow_split_alone;
       } else {
-        if (paths[size_t(whole)].full_search || paths[size_t(whole)].split_explored)
-          throw std::logic_error(where + "split is coded whole without its fallback");
-        ++stats.narrow_fallback;
+        if (whole >= 0 && (fallback || !paths[size_t(whole)].split_explored))
+          throw std::logic_error(where + "split is coded whole without searching both sides");
+        ++stats.narrow_split;
       }
     }
   }
 }
 
 // One CTU of the model's syntax, its CU modes already rebuilt in CTU order, with the model's path
-// record of every CU
+// record of every CU and the CUs that took their split alone
 inline SearchStats search_stats(const SyntaxView& view,
                                 const std::vector<std::array<int, 4>>& pu_modes,
-                                const std::vector<tpz::CuPath>& paths, const tpz::RoughCtu& rough,
-                                const tpz::PicConfig& config, int ctu_x, int ctu_y) {
+                                const std::vector<tpz::CuPath>& paths,
+                                const std::array<bool, 21>& split_alone,
+                                const tpz::RoughCtu& rough, const tpz::PicConfig& config,
+                                int ctu_x, int ctu_y) {
   const int width = int(config.width), height = int(config.height);
   SearchStats stats;
   stats.ctus = 1;
@@ -446,7 +465,7 @@ inline SearchStats search_stats(const SyntaxView& view,
     }
   }
   stats.mixed_ctus += has_nxn && has_large;
-  count_rough_choice(stats, view, paths, rough, config, ctu_x, ctu_y);
+  count_rough_choice(stats, view, paths, split_alone, rough, config, ctu_x, ctu_y);
   return stats;
 }
 

@@ -431,8 +431,8 @@ void Harness::check_apb_errors() {
   // keep ROUGH_SPLIT and SPLIT_MARGIN at reset except where a row names them.
   const tb::SearchSettings good = tb::SearchSettings::reset_values();
   const uint32_t bad_search[][5] = {
-      {apb::kPicSearch, 0x00002523, 0, 0, 3},                    // DEPTH_MIN 3 above DEPTH_MAX 2
-      {apb::kPicSearch, 0x00002550, 0, 0, 3},                    // DEPTH_MAX 5
+      {apb::kPicSearch, 0x00003523, 0, 0, 3},                    // DEPTH_MIN 3 above DEPTH_MAX 2
+      {apb::kPicSearch, 0x00003550, 0, 0, 3},                    // DEPTH_MAX 5
       {apb::kPicSearch, 0x0000f140, 0, 0, 4},                    // SPLIT_MARGIN 15, no ROUGH_SPLIT
       {apb::kPicSearch, 0x00000540, 0, 0, 4},                    // SPLIT_MARGIN 0
       {apb::kPicRmdCap, 0x000aa0aa, 0, 0, 3},                    // RMD_CAP[2] 0
@@ -854,8 +854,9 @@ void Harness::count_search_paths(PictureRun& run, const std::vector<tpz::RoughCt
     std::vector<std::array<int, 4>> pu_modes;
     modes.decode(view.cus, int(k) % columns, int(k) / columns, &pu_modes);
     try {
-      tb::SearchStats stats = tb::search_stats(view, pu_modes, run.expected[k].paths, rough[k],
-                                               run.config, int(k) % columns, int(k) / columns);
+      tb::SearchStats stats =
+          tb::search_stats(view, pu_modes, run.expected[k].paths, run.expected[k].split_alone,
+                           rough[k], run.config, int(k) % columns, int(k) / columns);
       char where[64];
       std::snprintf(where, sizeof where, "picture 0x%04x CTU (%d,%d) ", run.config.pic_id,
                     int(k) % columns, int(k) / columns);

@@ -181,8 +181,8 @@ Test                                    What it shows
 ``rough_split_split_ripple``,           the rough split choice narrowing CUs to
 ``rough_split_fallback_mandel``,        the split, also at the lowest
 ``rough_split_unsplit_mandel``          ``GUARD_FALLBACK`` where some of them
-                                        take the fallback, and to the unsplit
-                                        CU (see below)
+                                        take their split alone, and to the
+                                        unsplit CU (see below)
 ``rough_split_margin0_mandel``,         ``SPLIT_MARGIN`` 0 and 15 on the window
 ``rough_split_margin15_mandel``         of ``rough_split_unsplit_mandel``, so
                                         every CU keeps one side, or most keep
@@ -195,8 +195,8 @@ Test                                    What it shows
 ``13``, ``rough_split_depth24_saddle``  and {2,4}, at every size they allow
 ``rough_split_one_ctu``                 one CTU narrowed mostly to the unsplit
                                         CU and one where CUs narrowed to the
-                                        split take the fallback, also in the
-                                        short list
+                                        split take their split alone, also in
+                                        the short list
 ``rough_split_back_to_back``            pictures that change ``ROUGH_SPLIT``,
                                         ``SPLIT_MARGIN`` and the depth range
                                         under fetch stalls
@@ -343,34 +343,50 @@ Whenever ``--expect-min`` is given, the harness works out the choice of every
 CU of depth 0 to 2 again from the model's rough search. It checks ``B`` of
 every PU it uses against the ``Jrmd`` of the PU's first candidate, folds the
 rough tree costs with the picture's own depth range, edges and margin, and
-fails the test when the model's choice of any CU differs. It also fails a test
-where the model splits a CU narrowed to its unsplit CU, or codes a CU narrowed
-to its split whole without taking the fallback. The counters below then count
-the CUs of depth 0 to 2 in the coded tree, those that hold a CU record of their
-own size or smaller.
+fails the test when the model's choice of any CU differs. A CU that takes its
+split alone leaves no CU record of its own, so the model also returns the CUs
+of depth 0 to 2 that took it. The harness fails a test where the model splits
+a CU narrowed to its unsplit CU, codes a CU narrowed to its split by the
+fallback, or codes one whole without searching both sides. It also fails a
+test where a CU takes its split alone without being narrowed to its split, or
+in a CTU whose fallback flag is clear. The counters below then count the CUs of
+depth 0 to 2 in the coded tree, those that hold a CU record of their own size
+or smaller.
 
-=====================  ========================================================
-Counter                CUs counted
-=====================  ========================================================
-``narrow_split``       narrowed to the split, which was admitted
-``narrow_fallback``    narrowed to the split and coded whole by the fallback
-``narrow_unsplit``     narrowed to the unsplit CU
-``narrow_both``        CUs with both sides that kept both
-``narrow64`` to        64x64, 32x32 and 16x16 CUs narrowed to either side
+========================  =====================================================
+Counter                   CUs counted
+========================  =====================================================
+``narrow_split``          narrowed to the split, whose full search was
+                          admitted, so both sides were coded
+``narrow_split_alone``    narrowed to the split, whose full search was refused,
+                          so the CU took its split alone
+``narrow_fallback``       narrowed to the unsplit CU or left with both sides,
+                          and coded by the fallback
+``narrow_unsplit``        narrowed to the unsplit CU
+``narrow_both``           CUs with both sides that kept both
+``narrow64`` to           64x64, 32x32 and 16x16 CUs narrowed to either side
 ``narrow16``
-``edge_cus``           CUs across the right or bottom picture edge
-``margin_ties``        CUs with both sides whose rough costs meet a bound of
-                       the margin exactly, so they keep both
-=====================  ========================================================
+``edge_cus``              CUs across the right or bottom picture edge
+``margin_ties``           CUs with both sides whose rough costs meet a bound of
+                          the margin exactly, so they keep both
+========================  =====================================================
 
 The ``rough_split_`` tests hold these counts, and the block must match the
-model bit for bit on them. A CU exactly on a bound of the margin is rare. The
-200x120 fractal in 8-bit planar at QP 22 and the saddle in {2,4} have one each,
-so three of the tests hold ``margin_ties`` at 1.
+model bit for bit on them. A 64x64 CU never takes its split alone, because
+its full search with nothing before it costs at most 2,180 in chain, the
+largest chain reserve plus ``H``, and 896 in beats, which every accepted
+``GUARD_FALLBACK`` holds. ``narrow_split_alone`` therefore counts 32x32 and
+16x16 CUs only.
+
+A CU exactly on a bound of the margin is rare. At the reset margin of 3 the
+200x120 fractal in 8-bit planar at QP 13 and a 128x64 window of the saddle in
+{2,4} at QP 14 have one each, so three of the tests hold ``margin_ties`` at 1.
 
 The counts of each test are in ``dv/tests/cases/speculation_stripes.txt``,
-``dv/tests/cases/search_paths.txt`` and
-``dv/tests/cases/chroma_after_luma.txt``.
+``dv/tests/cases/search_paths.txt``,
+``dv/tests/cases/chroma_after_luma.txt`` and
+``dv/tests/cases/rough_split.txt``. The floors of the ``rough_split_`` tests
+are about 80% of the model's counts in ``--model-only`` runs.
 
 Seeds 104, 203 and 303 join ``random_mixed_*``, ``random_spec33_*`` and
 ``random_spec44_*``, and ``random_init_seed17`` (the stripes in {4,4} and
@@ -412,8 +428,10 @@ Test                        What it shows
                             count and guard flags of hand-worked CTUs (the
                             specification's {3,4} example, a 64x64 CU in
                             {0,1}, a CTU at the picture edge, the range
-                            {1,3} and NxN alone), the refused guard limits,
-                            and its decode path against its own encoder
+                            {1,3} and NxN alone), the walk of a CTU narrowed
+                            to the split at three pairs of limits, the
+                            refused guard limits, and its decode path
+                            against its own encoder
 ``test-fetch``              AXI burst shapes, 4 KB splits, pair and merged
                             bursts, at most eight outstanding, padded slot
                             contents and downsampled copies, descriptors and

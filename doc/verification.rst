@@ -128,12 +128,17 @@ first against a second reading of the specification: whenever a top-level test
 counts the model's decisions, the harness works out the choice of every CU of
 depth 0 to 2 again from the model's rough costs and fails the test when the
 model's choice differs (see the test plan). The block's choice then shows in
-its streams, which must match the model's bit for bit, because a CU narrowed
-to another side codes other CU records, and the count and guard flags of the
-statistics beat follow the narrowed walk. The ``rough_split_`` tests hold
-floors on how often each side is kept, so a change that stops narrowing fails
-them. The checkers of tpz_rmd and tpz_tree carry its cover points (see
-Cover points).
+its streams, which must match the model's bit for bit. A CU narrowed to its
+unsplit hypothesis codes other CU records than one with both sides, and the
+count follows its shorter walk. A CU narrowed to its split is coded like one
+with both sides while the guard admits its full search. It shows in the
+streams through its reserve, which the CUs walked before it hold in their
+rest, and once the guard refuses its full search through its split alone, the
+count of the statistics beat and the fallback flag. The ``rough_split_`` tests
+hold floors on how often each side is kept and how often a CU narrowed to its
+split is searched in full or takes its split alone, so a change that stops
+narrowing fails them. The checkers of tpz_rmd and tpz_tree carry its cover
+points (see Cover points).
 
 Coverage
 --------

@@ -159,7 +159,7 @@ build.
 | RDO lane issue interval, 4x4 / 8x8 / 16x16 / 32x32 | 1 / 4 / 16 / 64 cycles | `make test-rdo` |
 | tpz_rmd cycles per CTU with every list at 10, depths {0,1} / {1,2} / {2,3} / {3,4} / 0 to 4 | 2,635 / 2,628 / 2,645 / 2,891 / 6,800 at most, the rough split pass included | `make test-rmd` (depth_*) |
 | Fetch period per CTU at 200-cycle latency, 1280x128 with packed strides and the luma base on a 4 KB boundary (chroma 64 bytes past one, Cr 128 bytes in 8-bit planar), P010 / 8-bit planar | 1,286 / 1,603 (budget 1,296 / 1,664) | `make test-fetch` (budget_p010, budget_planar8) |
-| The same over the layouts of a sweep of 3,780 runs over 14 sizes: strides on 64-byte multiples, the luma base 0 to 384 bytes past a 4 KB boundary in steps of 64, Cb 64 and Cr 128 bytes further past one; worst rows, P010 / 8-bit planar | 1,337 / 1,631 at 1280x128, 1,360 / 1,648 at most over the swept widths of an even number of CTUs (1920x128 / 4096x64), 1,405 / 1,717 at 1216x128 and 2,618 / 3,248 at 64x512. On these layouts the 8-bit budget holds for every width of an even number of CTUs, and the P010 budget where the luma base and stride are also multiples of 256 bytes and the picture is at most 1,352 wide. Other bases take longer (see Known issues) | `make perf` (layout_*, the worst rows of the sweep) |
+| Mean fetch period per CTU of a picture (descriptor interval from its third CTU on) at 200-cycle latency, over a sweep of 3,780 runs: sizes 64x512, 128x512, 192x512, 200x512, 256x512, 320x384, 640x192, 1000x128, 1216x128, 1280x128, 1352x128, 1920x128, 3840x64 and 4096x64; strides the packed stride plus 64k bytes for k from 0 to 64 on both planes together, and 40 to 120 random pairs of 64-byte multiples per size; seven pictures a run with the luma base 0 to 384 bytes past a 4 KB boundary in steps of 64, Cb 64 and Cr 128 bytes further; worst rows, P010 / 8-bit planar | 1,337 / 1,631 at 1280x128, 1,360 / 1,648 at most over the swept sizes of an even number of CTU columns (1920x128 / 4096x64), 1,405 / 1,717 at 1216x128 and 2,618 / 3,248 at 64x512. In this measure the 8-bit budget held on every swept picture of an even number of CTU columns, and the P010 budget on those whose luma base and stride are also multiples of 256 bytes, up to 1,352 wide. These figures are not bounds for other sizes, strides or bases, nor for the period of one CTU pair (see Known issues) | `make perf` (layout_*, the worst rows of the sweep) |
 | Whole design at 2,600 ps, slow corner, setup only, before placement with paths from `rst_n` cut (the reset net is not buffered yet), with clock uncertainty, transition, driving cell and load, 35 of 35 blocks synthesized (cells, flops, macros, area, worst slack) | 4,142,727 cells, 229,816 flops, 522 macros, 611,601 um2, -106.3 ps; table per unit in `doc/verification.rst` | `make synth` (steps `synth-elab`, `synth-blocks`, `synth-time`) |
 | Place and route of tpz_out (11,460 cells), stock OpenROAD flow to detailed route, extracted parasitics, setup and hold at the slow (WC) and fast (BC) corners with `rst_n` timed | every net routed, no router DRC violation, setup +897.2 / +1,352.1 ps and hold +70.7 / +31.5 ps at WC / BC | `make pnr` |
 | Place and route of tpz_ctl (51,954 cells after global route), with the rough split fields | fails: detailed route runs out of memory at 11.8 GB under the 12 GB cap; after global route, setup +2.9 ps at `prdata[23]` and hold +32.4 ps | `make pnr` (`PNR_UNITS=tpz_ctl`) |
@@ -233,20 +233,29 @@ Targets not met:
   NxN PUs), tries the transform split of the first-ranked candidate only and
   one level deep, and scores rough lists of at most 10 of the 35 modes.
 - The fetch budgets of 1,296 cycles per CTU in P010 and 1,664 in 8-bit
-  planar hold only for some layouts. The layout sweep of `make perf`
-  (layout_*) keeps the luma base within 384 bytes past a 4 KB boundary, and
-  there a picture of an even number of CTUs takes up to 1,360 in P010 and
-  1,648 in 8-bit planar, and one of an odd number of CTUs up to 2,618 and
-  3,248 at 64 wide. Bases further from a 4 KB boundary take longer, because
-  every row segment that a 4 KB boundary splits costs one more burst, and in
-  the worst case a boundary falls inside every row segment of a CTU pair. A
-  256x64 picture read at a 200-cycle latency, measured over its second CTU
-  pair outside the make targets, takes 1,472 cycles per CTU in P010 with the
-  luma base 1,152 and the chroma base 3,200 bytes past a 4 KB boundary and
-  packed strides of 512 (108 bursts per CTU pair against 96), and 1,736 in
-  8-bit planar with the luma, Cb and Cr bases 3,648, 3,008 and 1,600 bytes
-  past one and strides of 256 and 640 (132 bursts against 128). No bound
-  over every legal layout has been measured.
+  planar hold only for some layouts. The maxima of the fetch row are means
+  over whole pictures of the swept sizes and strides. The period of one CTU
+  pair can be longer, and so can other layouts, because every row segment
+  that a 4 KB boundary splits costs one more burst, and in the worst case a
+  boundary falls inside every row segment of a pair. The table gives the
+  period of the second CTU pair of a 256x64 picture (depths {0,0}, one
+  candidate per list, 200-cycle latency, no stalls), as half the time from
+  the last read beat of CTU 1 to that of CTU 3, measured outside the make
+  targets. Bases are in bytes past a 4 KB boundary. The first four have
+  their bases within the swept range and strides on 64-byte multiples, and
+  the third is above the 8-bit maximum of the fetch row, though within its
+  budget.
+
+  | Format | Luma base | Chroma bases | Strides | Cycles |
+  |---|---|---|---|---|
+  | P010 | 64 | 128 | 640 / 1,984 | 1,372 |
+  | P010 | 128 | 192 | 2,496 / 1,792 | 1,378 |
+  | 8-bit planar | 192 | 256 / 320 | 2,688 / 1,216 | 1,656 |
+  | P010 | 256 | 320 | 768 / 1,600 | 1,304 |
+  | P010 | 1,152 | 3,200 | 512 / 512 | 1,472 |
+  | 8-bit planar | 3,648 | 3,008 / 1,600 | 256 / 640 | 1,736 |
+
+  No bound over every legal layout has been measured.
 - `make pnr` fails. tpz_ctl, the second of the two units under 40,000
   cells, does not finish its detailed route within 12 GB, and its global
   route meets setup by only 2.9 ps at `prdata[23]`. Only tpz_out passes

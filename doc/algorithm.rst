@@ -351,9 +351,11 @@ Rough costs of different CU sizes are a weak guide to the encoder's decision.
 A small PU predicts well from original neighbours and its rough cost carries
 no residual, so the children often read cheaper than the CU. On 60-degree
 stripes with a period of 8 samples, for example, the children's rough cost is
-about half the CU's at every depth, while the encoder codes the CTU as one
-64x64 CU. The choice therefore never removes the unsplit hypothesis of a CU
-whose full search the guard admits.
+well below the CU's at every depth, while the encoder codes the CTU as one
+64x64 CU. A CU narrowed to its split therefore keeps its unsplit hypotheses
+where they run beside its children, because there they cost the count little
+beyond the children, and loses them only where they would run after the
+children and take their full chain from the budget.
 
 Let ``B`` of a searched PU be the ``Jrmd`` of its first candidate, doubled
 for 64x64 and 32x32 PUs because their SATD covers half of their 8x8 blocks.
@@ -375,9 +377,10 @@ of ``T`` over its children and ``m = SPLIT_MARGIN``, it is
 * narrowed to its split when ``16 * own > (16 + m) * kids``;
 * left with both sides otherwise.
 
-A CU narrowed to its split is searched like one with both sides while the
-guard admits its full search, and otherwise codes its split alone (see
-Admission). The rough search and ``T`` take the CUs reached and their
+A CU narrowed to its split that would run beside its children (Admission)
+is searched like one with both sides while the guard admits its full search.
+Otherwise, and inside a CU that runs beside its children, it codes its split
+alone. The rough search and ``T`` take the CUs reached and their
 hypotheses as given under Which CUs are coded, before any narrowing. The
 choice uses only rough costs, so it is fixed for the whole CTU and does not
 depend on the guard or on any other encoder decision. 8x8 CUs are never
@@ -438,8 +441,8 @@ A CU is decided in this order.
    At 8x8 the 2Nx2N hypothesis wins a tie with NxN.
 5. **Split.** The four children are decided in z-scan order, each by these
    same steps. The unsplit hypothesis wins a tie with the split. A CU narrowed
-   to its unsplit hypothesis codes that side alone. A CU narrowed to its split
-   whose full search the guard refuses codes its split alone.
+   to its unsplit hypothesis codes that side alone, and a CU narrowed to its
+   split codes its split alone where Admission says so.
 
 The true MPMs follow the MPM section with the modes decided so far: outside the
 CU those are final, and inside it they are the hypothesis's own.
@@ -541,14 +544,16 @@ On entering a coded CU the walk decides in this order.
 
 1. A CU without a hypothesis (forced by ``DEPTH_MIN`` or the picture edge)
    adds nothing and walks its children.
-2. Any other CU with a hypothesis tries its *full search*, costed with
-   ``t = 0``, against ``GUARD_FALLBACK``. A CU narrowed to its unsplit
-   hypothesis counts here as a CU that explores no split.
-3. If the full search is not admitted, a CU narrowed to its split takes its
-   *split alone*: it codes no unsplit hypothesis, adds nothing to ``N`` or
+2. A CU narrowed to its split inside a CU that runs beside its children takes
+   its *split alone*: it codes no unsplit hypothesis, adds nothing to ``N`` or
    ``M`` and walks its children with its split flag coded as 1, as in step 1.
    This needs no admission, because the CU's reserve is already the sum of its
-   children's. Any other CU takes the fallback: it codes its 2Nx2N hypothesis
+   children's.
+3. Any other CU with a hypothesis tries its *full search*, costed with
+   ``t = 0``, against ``GUARD_FALLBACK``. A CU narrowed to its unsplit
+   hypothesis counts here as a CU that explores no split. If the full search
+   is not admitted, a CU narrowed to its split takes its split alone as in
+   step 2, and any other CU takes the fallback: it codes its 2Nx2N hypothesis
    where it has one, and its NxN hypothesis otherwise, with the first
    candidate of its store entry for luma and for each PU, no transform split,
    and chroma index 4 alone. It explores no split, and ``N`` and ``M`` grow by
@@ -573,6 +578,12 @@ the other. With a depth range of two adjacent depths this is every CU that
 codes an unsplit hypothesis and explores its split, and in wider ranges the
 deeper levels run one after another in the child context.
 
+For example, over the whole depth range the 64x64 CU of an inside CTU always
+runs beside its children. Its full search costs at most
+``max(1,064, 2,176) + 4 = 2,180`` in chain, within every ``GUARD_FALLBACK``
+that PUSH accepts, so it keeps both sides even when narrowed to its split,
+while a 32x32 or 16x16 CU narrowed to its split codes its split alone.
+
 Counting
 ^^^^^^^^
 
@@ -580,7 +591,7 @@ The counts grow as the walk admits work, in pre-order.
 
 * A fallback CU adds its fallback chain to ``N`` and beats to ``M``.
 * A CU that takes its split alone adds nothing.
-* A CU whose full search is admitted in step 2 adds ``V`` to ``M``. One that
+* A CU whose full search is admitted in step 3 adds ``V`` to ``M``. One that
   explores no split adds ``U`` to ``N``. One that explores its split and does
   not run beside its children adds ``U`` to ``N`` on entry and ``H`` after its
   last child. One that runs beside its children records ``P = N + U`` on entry,
@@ -728,7 +739,7 @@ Bits    Field
 63:60   5
 59:44   the count ``max(N, ceil(M / 2))`` at the end of the CTU
 43      a transform split was not admitted
-42      a CU took the fallback
+42      the full search of a CU was not admitted
 41:0    0
 ======  ====================================================
 

@@ -151,21 +151,22 @@ Outcome PictureEncoder::decide_cu(int x, int y, int depth, const NominalCost& re
                                   : unsplit.chain + children.chain + kDecisionCycles;
     return NominalCost{chain, unsplit.beats + children.beats};
   };
+  // A CU narrowed to its split needs no admission for its children, whose reserves are its own. It keeps
+  // its unsplit hypotheses only where they would run beside its children and the guard admits them.
+  const bool narrowed_split = choice == kNarrowSplit && has_hypothesis && may_split;
+  bool split_alone = narrowed_split && beside_above;
   bool fallback = false;
-  bool split_alone = false;
   bool try_split = false;
-  if (has_hypothesis) {
+  if (has_hypothesis && !split_alone) {
     const bool refused = !admitted(full_search(false), rest, cfg_.guard_fallback);
     guard_fallback_reached_ = guard_fallback_reached_ || refused;
-
-    // A CU narrowed to its split needs no admission for its children, whose reserves are its own
-    split_alone = refused && choice == kNarrowSplit && may_split;
+    split_alone = refused && narrowed_split;
     fallback = refused && !split_alone;
-    if (split_alone) beside = false;
     const bool split_wanted = !refused && cfg_.tu_split && has_2nx2n && !has_nxn;
     try_split = split_wanted && admitted(full_search(true), rest, cfg_.guard_split);
     guard_split_reached_ = guard_split_reached_ || (split_wanted && !try_split);
   }
+  if (split_alone) beside = false;
   const bool explores_split = may_split && !fallback;
   const bool has_unsplit = has_hypothesis && (fallback || !split_alone);
 

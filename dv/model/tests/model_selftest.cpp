@@ -1150,26 +1150,25 @@ CheckerWalk checker_walk(uint32_t limit, bool rough_split) {
   return walk;
 }
 
-bool split_alone_at(const CtuPackets& ctu, const std::vector<int>& indices) {
+bool split_alone_at(const CtuPackets& ctu, int first, int last) {
   std::array<bool, kPuIndexBase[3]> expected{};
-  for (int index : indices) expected[size_t(index)] = true;
+  for (int index = first; index <= last; ++index) expected[size_t(index)] = true;
   return ctu.split_alone == expected;
 }
 
-// 8x8 CU records of the 32x32 CUs from first_quadrant on, all coded by their split alone: each opens the
-// splits above it that start at its position, and none tries the transform split
-bool split_alone_records(const CtuPackets& ctu, size_t first_record, int first_quadrant) {
+// One 8x8 CU record for every 8x8 CU of the CTU: each opens the splits above it that start at its position,
+// every CU was admitted, and the first split_tries tried the transform split
+bool eight_by_eight_records(const CtuPackets& ctu, int split_tries) {
   const PacketRecords records = parse_records(ctu.syn);
-  if (records.cus.size() != first_record + size_t(16 * (4 - first_quadrant))) return false;
-  for (size_t index = first_record; index < records.cus.size(); ++index) {
-    const int k = int(index - first_record) + 16 * first_quadrant;
+  if (records.cus.size() != 64 || ctu.paths.size() != 64) return false;
+  for (int k = 0; k < 64; ++k) {
     const int x = 32 * ((k >> 4) & 1) + 16 * ((k >> 2) & 1) + 8 * (k & 1);
     const int y = 32 * (k >> 5) + 16 * ((k >> 3) & 1) + 8 * ((k >> 1) & 1);
-    const size_t opened = k % 16 == 0 ? 2 : k % 4 == 0 ? 1 : 0;
-    const CuRecord& cu = records.cus[index];
-    const CuPath& path = ctu.paths[index];
+    const size_t opened = k == 0 ? 3 : k % 16 == 0 ? 2 : k % 4 == 0 ? 1 : 0;
+    const CuRecord& cu = records.cus[size_t(k)];
+    const CuPath& path = ctu.paths[size_t(k)];
     if (cu.log2_size != 3 || 8 * cu.x8 != x || 8 * cu.y8 != y || cu.split_flags != std::vector<bool>(opened, true) ||
-        !path.full_search || path.tu_split_tried || path.split_explored || !path.has_2nx2n) {
+        !path.full_search || path.tu_split_tried != (k < split_tries) || path.split_explored || !path.has_2nx2n) {
       return false;
     }
   }
@@ -1180,17 +1179,19 @@ bool split_alone_records(const CtuPackets& ctu, size_t first_record, int first_q
 // CUs at 34 and 6: 136 and 24 for a 16x16 CU, 544 and 96 for a 32x32 CU and 2176 and 384 for the CTU, whose
 // 64x64 CU has no hypothesis. The beats never bind here.
 //
-// At both limits 2600, 32x32 CU 0 runs beside its children and is admitted with the transform split at
-// max(338, 544) + 4 + 3 * 544 = 2180. Its 16x16 CUs 0 and 1 are admitted with the split at 128 + 136 + 4
-// and a rest of 1636 + 136 * (3 - b), at 2312 and 2500, and with their 8x8 CUs at 48 each add 324 and
-// 320. 16x16 CU 2 is refused at 648 + 210 + 1772 = 2630 and takes its split alone. Its 8x8 CUs take the
-// transform split at 2570, 2584 and 2598, and the fourth is refused it at 2612 and admitted without it
-// at 2598. 16x16 CU 3 is refused at 826 + 210 + 1636 = 2672, and its 8x8 CUs are admitted without the
-// transform split at 34 each. The 32x32 CU ends at max(962, 338) + 4 = 966. 32x32 CU 1 is then refused at 966 + 548 + 1088 = 2602, and the first of its
-// 16x16 CUs, now beside their children, at 966 + 140 + 1496 = 2602. Every later 8x8 CU is admitted at
-// N + 34 + rest = 2598 without the transform split (2612), so the CTU ends at 966 + 48 * 34 = 2598 and
-// 640 + 2 * 320 + 3 * 32 + 5 * 28 + 48 * 28 = 2860. Without the choice the structure is that of the
-// mid-grey case of range {1,3}, which ends at 2594 and 3856.
+// Every 32x32 CU would run beside its children, so it tries its full search at max(338, 544) + 4 = 548 in
+// chain, against a rest of 544 for each 32x32 CU after it. Inside it the 16x16 CUs take their split alone
+// and add nothing, and 8x8 CU i is admitted with the transform split while
+// N + 48 + 4 + 34 * (15 - i) + rest <= 2600, and otherwise without it at N + 34 + 4 + 34 * (15 - i) + rest.
+// 32x32 CU 0 is admitted at 548 + 1632 = 2180. Its 8x8 CUs all take the transform split (at most
+// 2194 + 14 * 15 = 2404), and it ends at max(16 * 48, 338) + 4 = 772. CU 1 is admitted at
+// 772 + 548 + 1088 = 2408, its 8x8 CUs 0 to 12 take the transform split at 2422 + 14 * i and the last three
+// code without it at 2590, and it ends at 772 + 13 * 48 + 3 * 34 + 4 = 1502. CU 2 is admitted at
+// 1502 + 548 + 544 = 2594, its 8x8 CUs are refused the transform split at 2608 and fit without it at
+// 2594, and it ends at 1502 + 544 + 4 = 2050. CU 3 is admitted at 2050 + 548 = 2598, and its 8x8 CUs fit
+// at 2598 without the transform split (2612 with it). The CTU ends at 2050 + 544 + 4 = 2598 and
+// 4 * 640 + 29 * 32 + 35 * 28 = 4468, and no full search was refused. Without the choice the structure is
+// that of the mid-grey case of range {1,3}, which ends at 2594 and 3856.
 void test_split_choice_walk() {
   const CheckerWalk off = checker_walk(2600, false);
   check(off.encoded.ctus[0].chain_count == 2594 && off.encoded.ctus[0].beat_count == 3856 &&
@@ -1204,85 +1205,116 @@ void test_split_choice_walk() {
     all_split = all_split && walk.rough.narrow[index] == kNarrowSplit;
   }
   check(all_split, "checkerboard in {1,3}: 32x32 and 16x16 CUs narrowed to the split");
-
-  check(split_alone_at(ctu, {2, 3, 4, 7, 8, 9, 10, 11, 12, 13, 14, 15, 16, 17, 18, 19, 20}),
-        "checkerboard in {1,3}: 16x16 CUs 2 and 3 and the last three 32x32 CUs take their split alone");
-  check(ctu.chain_count == 2598 && ctu.beat_count == 2860 && ctu.nominal_count == 2598 && ctu.guard_split_reached &&
-            ctu.guard_fallback_reached,
-        "checkerboard in {1,3} ends at 2598 and 2860");
-
-  // The last three 32x32 CUs and 16x16 CUs 2 and 3 of the first are coded by their split alone
-  const PacketRecords records = parse_records(ctu.syn);
-  bool records_ok = records.cus.size() >= 56 && split_alone_records(ctu, records.cus.size() - 48, 1);
-  for (size_t index = records.cus.size() - 56; records_ok && index < records.cus.size() - 48; ++index) {
-    const int k = int(index + 56 - records.cus.size());
-    const CuRecord& cu = records.cus[index];
-    const std::vector<bool> flags(k % 4 == 0 ? 1 : 0, true);
-    records_ok = cu.log2_size == 3 && 8 * cu.x8 == 8 * (k & 1) + 16 * (k >> 2) &&
-                 8 * cu.y8 == 16 + 8 * ((k >> 1) & 1) && cu.split_flags == flags && ctu.paths[index].full_search &&
-                 ctu.paths[index].tu_split_tried == (k < 3);
-  }
-
-  // 16x16 CUs 0 and 1 of the first 32x32 CU searched both sides in full with the transform split
-  for (size_t index = 0; records_ok && index + 56 < records.cus.size(); ++index) {
-    const CuPath& path = ctu.paths[index];
-    const bool whole = records.cus[index].log2_size == 4;
-    records_ok =
-        records.cus[index].log2_size <= 4 && path.full_search && path.tu_split_tried && path.split_explored == whole;
-  }
-  check(records_ok, "checkerboard in {1,3}: CU records of the admitted CUs and of the split alone");
+  check(split_alone_at(ctu, kPuIndexBase[2], kPuIndexBase[3] - 1),
+        "checkerboard in {1,3}: the 16x16 CUs take their split alone and the 32x32 CUs keep both sides");
+  check(ctu.chain_count == 2598 && ctu.beat_count == 4468 && ctu.nominal_count == 2598 && ctu.guard_split_reached &&
+            !ctu.guard_fallback_reached,
+        "checkerboard in {1,3} ends at 2598 and 4468");
+  check(eight_by_eight_records(ctu, 29),
+        "checkerboard in {1,3}: 8x8 CU records, the first 29 with the transform split");
   check(walk.encoded.decoded, "decode path, checkerboard in {1,3}");
 }
 
-// With both limits at 65535 every CU is admitted, so a CU narrowed to its split codes both sides as one
-// left with both, and the packets are those with ROUGH_SPLIT clear. Each 32x32 CU runs beside its 16x16
-// CUs, which add 128 + 4 * 48 + 4 = 324 and 192 + 4 * 32 = 320 each, so the CTU ends at
-// 4 * (max(338, 4 * 324) + 4) = 5200 and 4 * (640 + 4 * 320) = 7680.
-void test_split_choice_admitted() {
-  const CheckerWalk walk = checker_walk(65535, true);
-  const CheckerWalk off = checker_walk(65535, false);
-  const CtuPackets& ctu = walk.encoded.ctus[0];
-  check(packet_digest(walk.encoded.ctus) == packet_digest(off.encoded.ctus) && walk.encoded.decoded,
-        "admitted CUs narrowed to the split code the packets of ROUGH_SPLIT clear");
-  check(ctu.chain_count == 5200 && ctu.beat_count == 7680 && ctu.nominal_count == 5200 && !ctu.guard_split_reached &&
-            !ctu.guard_fallback_reached && split_alone_at(ctu, {}),
-        "checkerboard in {1,3} without limits ends at 5200 and 7680");
-
-  // Some CU narrowed to its split keeps its unsplit hypothesis against the split
-  const PacketRecords records = parse_records(ctu.syn);
-  bool unsplit_kept = false;
-  for (size_t index = 0; index < records.cus.size(); ++index) {
-    const CuRecord& cu = records.cus[index];
-    if (cu.log2_size == 3) continue;
-    const int depth = 6 - cu.log2_size;
-    unsplit_kept = unsplit_kept || (walk.rough.narrow[size_t(pu_index(depth, 8 * cu.x8, 8 * cu.y8))] == kNarrowSplit &&
-                                    ctu.paths[index].full_search && ctu.paths[index].split_explored);
+// A CU narrowed to its split inside a CU that runs beside its children takes its split alone without an
+// admission, so it adds nothing and sets no flag. Had the 16x16 CUs of the last 32x32 CU above tried their
+// full search, which would not run beside their children, at 70 + 136 + 4 = 210, the first would have been
+// refused at 2050 + 210 + 4 + 3 * 136 = 2672. Without limits each 32x32 CU records P = N + 338, its 8x8 CUs
+// add 16 * 48 and it ends 772 after it started, so the CTU ends at 4 * 772 = 3088 and
+// 4 * (640 + 16 * 32) = 4608. With ROUGH_SPLIT clear the 16x16 CUs keep their unsplit side, and the same CTU
+// ends at 4 * (max(338, 4 * 324) + 4) = 5200 and 4 * (640 + 4 * 320) = 7680.
+void test_split_alone_at_once() {
+  for (uint32_t limit : {2600u, 65535u}) {
+    const CtuPackets ctu = checker_walk(limit, true).encoded.ctus[0];
+    check(split_alone_at(ctu, kPuIndexBase[2], kPuIndexBase[3] - 1) && !ctu.guard_fallback_reached,
+          "16x16 CUs inside 32x32 CUs running beside them take their split alone without the fallback flag, limits " +
+              std::to_string(limit));
   }
-  check(unsplit_kept, "a CU narrowed to its split and admitted can keep its unsplit hypothesis");
+
+  const CheckerWalk walk = checker_walk(65535, true);
+  const CtuPackets& ctu = walk.encoded.ctus[0];
+  check(ctu.chain_count == 3088 && ctu.beat_count == 4608 && ctu.nominal_count == 3088 && !ctu.guard_split_reached,
+        "checkerboard in {1,3} without limits ends at 3088 and 4608");
+  check(eight_by_eight_records(ctu, 64) && walk.encoded.decoded,
+        "checkerboard in {1,3} without limits: 8x8 CU records with the transform split");
+
+  const CtuPackets off = checker_walk(65535, false).encoded.ctus[0];
+  check(off.chain_count == 5200 && off.beat_count == 7680 && !off.guard_split_reached && !off.guard_fallback_reached,
+        "checkerboard in {1,3} without limits or the choice ends at 5200 and 7680");
+}
+
+// The specification's stripes, 60 degrees with a period of 8 samples and 200 around mid-grey in 10-bit luma,
+// at QP 27 and the reset settings. Every CU of depth 0 to 2 is narrowed to its split, so the reserve is
+// 64 * 34 = 2176 in chain and 64 * 6 = 384 in beats. The 64x64 CU runs beside its children and is admitted
+// at max(1064, 2176) + 4 = 2180, with the transform split at the same chain and 2304 + 384 = 2688 beats, so
+// it keeps both sides and records P = 1288. Its 32x32 and 16x16 CUs take their split alone. 8x8 CU i costs
+// 48 and 54 with both hypotheses and is admitted while 48 * i + 48 + 4 + 34 * (63 - i) <= 2600, which
+// holds up to i = 29. CUs 30 to 63 take the fallback at 2614, so the children end at
+// 30 * 48 + 34 * 34 = 2596 and the CTU at max(2596, 1288) + 4 = 2600 and 2304 + 30 * 54 + 34 * 6 = 4128.
+// The 64x64 CU then wins against its split, as the specification says.
+void test_split_kept_beside() {
+  PicConfig cfg{};
+  cfg.qp = 27;
+  const SampleValue stripes = [](int component, int x, int y) {
+    if (component != kLuma) return 512;
+    return int(std::lround(512 + 200 * std::sin(2 * M_PI * (x * 0.5 + y * std::sqrt(3.0) / 2) / 8)));
+  };
+  const Encoded encoded = encode_and_decode(cfg, {64, 64, false, true}, stripes);
+  const RoughCtu rough = rough_search_picture(cfg, Tables::defaults(), encoded.memory.expected[kLuma])[0];
+  const CtuPackets& ctu = encoded.ctus[0];
+  bool all_split = true;
+  for (Narrow side : rough.narrow) all_split = all_split && side == kNarrowSplit;
+  check(all_split, "stripes: every CU of depth 0 to 2 narrowed to the split");
+  check(split_alone_at(ctu, 1, kPuIndexBase[3] - 1), "stripes: the 32x32 and 16x16 CUs take their split alone");
+  check(ctu.chain_count == 2600 && ctu.beat_count == 4128 && ctu.nominal_count == 2600 && !ctu.guard_split_reached &&
+            ctu.guard_fallback_reached,
+        "stripes end at 2600 and 4128");
+
+  const PacketRecords records = parse_records(ctu.syn);
+  check(records.cus.size() == 1 && records.cus[0].log2_size == 6 && ctu.paths[0].full_search &&
+            ctu.paths[0].split_explored && ctu.paths[0].tu_split_tried && encoded.decoded,
+        "a 64x64 CU narrowed to its split and admitted searches both sides and wins");
+}
+
+// A CU narrowed to its split that would run beside its children and is refused takes its split alone and
+// sets the fallback flag. At both limits 2188 the checkerboard's 8x8 CUs never take the transform split,
+// which would come to 2194, 2198, 2202 and 2202 in the four 32x32 CUs, so the 8x8 CUs of each 32x32 CU add
+// 16 * 34 = 544. 32x32 CUs 0 to 2 are admitted at 548 + 1632 = 2180, 548 + 548 + 1088 = 2184 and
+// 1096 + 548 + 544 = 2188, each ends 548 after it started, and their 16x16 CUs take their split alone at
+// once. CU 3 is refused at 1644 + 548 = 2192. Its 16x16 CUs are then inside no CU that runs beside its
+// children, so 16x16 CU j tries its own full search beside its 8x8 CUs at
+// 1644 + 136 * j + 140 + 136 * (3 - j) = 2192 and takes its split alone as well. The CTU ends at
+// 1644 + 544 = 2188 and 3 * 640 + 64 * 28 = 3712.
+void test_split_alone_refused() {
+  const CheckerWalk walk = checker_walk(2188, true);
+  const CtuPackets& ctu = walk.encoded.ctus[0];
+  check(split_alone_at(ctu, 4, kPuIndexBase[3] - 1) && ctu.guard_fallback_reached,
+        "a refused 32x32 CU narrowed to its split takes its split alone and sets the fallback flag");
+  check(ctu.chain_count == 2188 && ctu.beat_count == 3712 && ctu.nominal_count == 2188 && ctu.guard_split_reached,
+        "checkerboard at limits 2188 ends at 2188 and 3712");
+  check(eight_by_eight_records(ctu, 0) && walk.encoded.decoded, "checkerboard at limits 2188: 8x8 CU records");
 }
 
 // At the lowest GUARD_FALLBACK, 2184 with the split limit the same, the checkerboard's CTU reserve of
-// 64 * 34 = 2176 leaves 8. 32x32 CU 0 is admitted at 548 + 3 * 544 = 2180, and its 16x16 CUs are refused at
-// 210 + 1636 + 408 = 2254 and take their split alone. Their 8x8 CUs are admitted without the transform
-// split at N + 34 + rest = 2180 (2194 with it), and CU 0 ends at max(16 * 34, 338) + 4 = 548. 32x32 CU 1
-// is admitted at 548 + 548 + 2 * 544 = 2184, its 16x16 CUs are refused at 2258, its 8x8 CUs are admitted
-// at 2184 (2198 with the transform split), and it ends at 1096. CU 2 is refused at
+// 64 * 34 = 2176 leaves 8. 32x32 CU 0 is admitted at 548 + 3 * 544 = 2180, its 16x16 CUs take their split
+// alone at once, and its 8x8 CUs are admitted without the transform split at N + 34 + rest = 2180 (2194 with
+// it). CU 0 ends at max(16 * 34, 338) + 4 = 548. 32x32 CU 1 is admitted at 548 + 548 + 2 * 544 = 2184, its
+// 8x8 CUs at 2184 (2198 with the transform split), and it ends at 1096. CU 2 is refused at
 // 1096 + 548 + 544 = 2188, because its rest holds CU 3 at the sum of its children's reserves. At CU 3's
-// own fallback of 216 it would have been admitted at 1860. CUs 2 and 3 and their 16x16 CUs take the split
-// alone (each 16x16 CU at 2188 beside its children), and their 8x8 CUs fit at 2184. The CTU ends at
-// 1096 + 32 * 34 = 2184, exactly GUARD_FALLBACK, and 2 * (640 + 16 * 28) + 32 * 28 = 3072.
+// own fallback of 216 it would have been admitted at 1860. CUs 2 and 3 take their split alone, and so do
+// their 16x16 CUs, each refused at 2188 beside its children, while their 8x8 CUs fit at 2184. The CTU ends
+// at 1096 + 32 * 34 = 2184, exactly GUARD_FALLBACK, and 2 * 640 + 64 * 28 = 3072.
 void test_split_choice_floor() {
   const CheckerWalk walk = checker_walk(2184, true);
   const CtuPackets& ctu = walk.encoded.ctus[0];
-  check(split_alone_at(ctu, {3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15, 16, 17, 18, 19, 20}),
+  check(split_alone_at(ctu, 3, kPuIndexBase[3] - 1),
         "the rest of a later 32x32 CU holds the children's reserves of the CUs narrowed to the split");
   check(ctu.chain_count == 2184 && ctu.beat_count == 3072 && ctu.nominal_count == 2184 && ctu.guard_split_reached &&
             ctu.guard_fallback_reached,
         "checkerboard at the lowest GUARD_FALLBACK ends at 2184 and 3072");
-  check(split_alone_records(ctu, parse_records(ctu.syn).cus.size() - 32, 2) && walk.encoded.decoded,
-        "checkerboard at the lowest GUARD_FALLBACK: 8x8 CU records of the split alone");
+  check(eight_by_eight_records(ctu, 0) && walk.encoded.decoded,
+        "checkerboard at the lowest GUARD_FALLBACK: 8x8 CU records");
 
-  // Every limit up to the full search of the whole CTU
+  // Every limit up to the full search of the whole CTU without the choice
   bool within = true;
   for (uint32_t limit = 2184; limit <= 5200; limit += 104) {
     const CheckerWalk other = checker_walk(limit, true);
@@ -1292,17 +1324,114 @@ void test_split_choice_floor() {
   check(within, "a CTU narrowed to the split ends within GUARD_FALLBACK from 2184 to 5200");
 }
 
+// Depth and top-left corner in the CTU of the CU whose 2Nx2N PU has this index, for depths 0 to 2
+struct CuPlace {
+  int depth;
+  int x;
+  int y;
+};
+
+CuPlace cu_place(int index) {
+  CuPlace place{0, 0, 0};
+  while (place.depth < 2 && index >= kPuIndexBase[place.depth + 1]) ++place.depth;
+  const int z = index - kPuIndexBase[place.depth];
+  for (int bit = 0; bit < place.depth; ++bit) {
+    place.x |= ((z >> (2 * bit)) & 1) << bit;
+    place.y |= ((z >> (2 * bit + 1)) & 1) << bit;
+  }
+  place.x *= 64 >> place.depth;
+  place.y *= 64 >> place.depth;
+  return place;
+}
+
 // Coded CUs against the choice. A reached CU narrowed to its unsplit hypothesis is one CU record, coded by
-// its full search or its fallback. One narrowed to its split is never coded by the fallback: either its
-// full search was admitted and its own record, if any, explored the split, or it took its split alone,
-// has no record of its own and set the fallback flag. A CU inside a larger CU record lost with the split
-// it belongs to and is not counted.
+// its full search or its fallback. One narrowed to its split is never coded by the fallback. Inside a CU
+// that codes its unsplit side and explores its split, and so runs beside its children or lies inside one
+// that does, it takes its split alone. Elsewhere it does so only when refused, with the fallback flag set,
+// and otherwise keeps both sides, its own record, if any, showing the split explored. We find those
+// enclosing CUs from the records: a record that searched both sides, or a CU in the coded tree without a
+// record of its own that has a 2Nx2N hypothesis and did not take its split alone. A CU inside a larger
+// record that explored no split was never walked. One inside a larger record that did may lie below a
+// CU that was never walked, so it is checked only against its choice and the flag, and not counted.
+struct NarrowedCounts {
+  int at_once = 0;
+  int refused = 0;
+  int admitted = 0;
+};
+
+bool narrowed_ctu_ok(const PicConfig& cfg, const CtuPackets& ctu, const RoughCtu& rough, NarrowedCounts& counts) {
+  const PacketRecords records = parse_records(ctu.syn);
+  constexpr int kCus = kPuIndexBase[3];
+
+  // Own record and the larger record around each CU
+  std::array<int, kCus> own{};
+  std::array<int, kCus> around{};
+  std::array<bool, kCus> both_sides{};
+  own.fill(-1);
+  around.fill(-1);
+  for (int pu = 0; pu < kCus; ++pu) {
+    const CuPlace cu = cu_place(pu);
+    const int size = 64 >> cu.depth;
+    for (size_t record = 0; record < records.cus.size(); ++record) {
+      const CuRecord& found = records.cus[record];
+      const int x = 8 * found.x8;
+      const int y = 8 * found.y8;
+      const int found_size = 8 << (found.log2_size - 3);
+      if (x == cu.x && y == cu.y && found_size == size) own[size_t(pu)] = int(record);
+      if (found_size > size && cu.x >= x && cu.x < x + found_size && cu.y >= y && cu.y < y + found_size) {
+        around[size_t(pu)] = int(record);
+      }
+    }
+    if (own[size_t(pu)] >= 0) {
+      const CuPath& path = ctu.paths[size_t(own[size_t(pu)])];
+      both_sides[size_t(pu)] = path.full_search && path.split_explored;
+    } else if (around[size_t(pu)] < 0) {
+      const bool inside =
+          64 * ctu.cx + cu.x + size <= int(cfg.width) && 64 * ctu.cy + cu.y + size <= int(cfg.height);
+      both_sides[size_t(pu)] = inside && cu.depth >= cfg.depth_min && !ctu.split_alone[size_t(pu)];
+    }
+  }
+
+  bool ok = true;
+  for (int pu = 0; pu < kCus; ++pu) {
+    const CuPlace cu = cu_place(pu);
+    const Narrow side = rough.narrow[pu];
+    const bool split_alone = ctu.split_alone[size_t(pu)];
+    const int larger = around[size_t(pu)];
+    const int found = own[size_t(pu)];
+    bool beside_above = false;
+    for (int depth = 0; depth < cu.depth; ++depth) {
+      const int size = 64 >> depth;
+      beside_above = beside_above || both_sides[size_t(pu_index(depth, cu.x / size * size, cu.y / size * size))];
+    }
+
+    // Against the choice and the flag
+    const bool walked = larger < 0 || ctu.paths[size_t(larger)].split_explored;
+    const bool flag_ok = beside_above || ctu.guard_fallback_reached;
+    ok = ok && (!split_alone || (side == kNarrowSplit && walked && flag_ok));
+    if (side == kNarrowNone || larger >= 0) continue;
+
+    // In the coded tree
+    if (side == kNarrowUnsplit) {
+      ok = ok && found >= 0 && !ctu.paths[size_t(found)].split_explored;
+    } else if (beside_above) {
+      ok = ok && split_alone && found < 0;
+      ++counts.at_once;
+    } else if (split_alone) {
+      ok = ok && found < 0;
+      ++counts.refused;
+    } else {
+      ok = ok && (found < 0 || both_sides[size_t(pu)]);
+      ++counts.admitted;
+    }
+  }
+  return ok;
+}
+
 void test_split_choice_records() {
   const SampleValue pictures[] = {pattern_values(kNoise, 9), checker_value, pattern_values(kGradient, 0)};
   bool ok = true;
-  int narrowed = 0;
-  int alone = 0;
-  int admitted = 0;
+  NarrowedCounts counts;
   for (const SampleValue& value : pictures) {
     for (int depth_min = 0; depth_min <= 2; ++depth_min) {
       for (int depth_max = depth_min + 1; depth_max <= 4; ++depth_max) {
@@ -1317,42 +1446,14 @@ void test_split_choice_records() {
           const std::vector<RoughCtu> rough =
               rough_search_picture(cfg, Tables::defaults(), encoded.memory.expected[kLuma]);
           for (size_t index = 0; index < encoded.ctus.size(); ++index) {
-            const CtuPackets& ctu = encoded.ctus[index];
-            const PacketRecords records = parse_records(ctu.syn);
-            for (int pu = 0; pu < kPuIndexBase[3]; ++pu) {
-              const Narrow side = rough[index].narrow[pu];
-              const bool split_alone = ctu.split_alone[size_t(pu)];
-              ok = ok && (!split_alone || (side == kNarrowSplit && limit != 65535u && ctu.guard_fallback_reached));
-              if (side == kNarrowNone) continue;
-              const RoughPu& cu = rough[index].pus[pu];
-              int own = -1;
-              bool covered = false;
-              for (size_t record = 0; record < records.cus.size(); ++record) {
-                const CuRecord& found = records.cus[record];
-                const int size = 8 << (found.log2_size - 3);
-                if (8 * found.x8 == cu.x && 8 * found.y8 == cu.y && size == cu.size) own = int(record);
-                covered = covered || (size > cu.size && cu.x >= 8 * found.x8 && cu.x < 8 * found.x8 + size &&
-                                      cu.y >= 8 * found.y8 && cu.y < 8 * found.y8 + size);
-              }
-              if (covered) continue;
-              ++narrowed;
-              if (side == kNarrowUnsplit) {
-                ok = ok && own >= 0 && !ctu.paths[size_t(own)].split_explored;
-              } else if (split_alone) {
-                ++alone;
-                ok = ok && own < 0;
-              } else {
-                ++admitted;
-                ok = ok && (own < 0 || (ctu.paths[size_t(own)].full_search && ctu.paths[size_t(own)].split_explored));
-              }
-            }
+            ok = ok && narrowed_ctu_ok(cfg, encoded.ctus[index], rough[index], counts);
           }
           ok = ok && encoded.decoded;
         }
       }
     }
   }
-  check(ok && narrowed > 0 && alone > 0 && admitted > 0,
+  check(ok && counts.at_once > 0 && counts.refused > 0 && counts.admitted > 0,
         "narrowed CUs code their unsplit side or its fallback, both sides or their split alone");
 }
 
@@ -1425,7 +1526,8 @@ void test_chroma_tie() {
   }
 }
 
-// Flat left CTU and a detailed right one, searched without guards, reach a 64x64 CU, NxN and a transform split
+// Flat left CTU and a detailed right one, searched without guards, reach a 64x64 CU, NxN and a transform
+// split. The rough split choice is cleared, because with it the detailed CTU is coded as one 64x64 CU.
 void test_structures_round_trip() {
   PicConfig cfg{};
   cfg.qp = 22;
@@ -1433,6 +1535,7 @@ void test_structures_round_trip() {
   cfg.cr_qp_offset = -3;
   cfg.guard_split = 65535;
   cfg.guard_fallback = 65535;
+  cfg.rough_split = false;
   auto random = std::make_shared<Lcg>(11);
   const SampleValue value = [random](int component, int x, int y) {
     const int scale = component == kLuma ? 1 : 2;
@@ -1673,7 +1776,9 @@ int main() {
   test_split_choice_fold();
   test_split_choice_flat();
   test_split_choice_walk();
-  test_split_choice_admitted();
+  test_split_alone_at_once();
+  test_split_kept_beside();
+  test_split_alone_refused();
   test_split_choice_floor();
   test_split_choice_records();
   test_rough_split_off();

@@ -46,6 +46,7 @@ struct SearchStats {
   // Rough split choice, over the CUs of depth 0 to 2 in the coded tree
   int narrow_split = 0;
   int narrow_split_alone = 0;
+  int narrow_split_refused = 0;
   int narrow_fallback = 0;
   int narrow_unsplit = 0;
   int narrow_both = 0;
@@ -90,6 +91,7 @@ struct SearchStats {
             {"nxn_chroma_dm_bottom", nxn_chroma_dm_bottom},
             {"narrow_split", narrow_split},
             {"narrow_split_alone", narrow_split_alone},
+            {"narrow_split_refused", narrow_split_refused},
             {"narrow_fallback", narrow_fallback},
             {"narrow_unsplit", narrow_unsplit},
             {"narrow_both", narrow_both},
@@ -126,6 +128,7 @@ struct SearchStats {
     nxn_chroma_dm_bottom += other.nxn_chroma_dm_bottom;
     narrow_split += other.narrow_split;
     narrow_split_alone += other.narrow_split_alone;
+    narrow_split_refused += other.narrow_split_refused;
     narrow_fallback += other.narrow_fallback;
     narrow_unsplit += other.narrow_unsplit;
     narrow_both += other.narrow_both;
@@ -147,17 +150,18 @@ struct SearchStats {
                   "16x16 parent %d, CTUs of NxN and larger CUs %d, chroma legal only for a later "
                   "winner at 8x8 to 64x64 %d/%d/%d/%d, at the right edge %d, at the bottom edge %d, "
                   "NxN derived chroma off the 2Nx2N list %d, at the right edge %d, at the bottom "
-                  "edge %d, narrowed to the split %d (split alone %d), to the unsplit CU %d, "
-                  "both kept %d, fallbacks of those %d, narrowed at 64x64/32x32/16x16 %d/%d/%d, "
-                  "CUs across the edge %d, costs on a margin bound %d",
+                  "edge %d, narrowed to the split and searched in full %d, split alone at once "
+                  "%d, split alone when refused %d, to the unsplit CU %d, both kept %d, fallbacks "
+                  "of those %d, narrowed at 64x64/32x32/16x16 %d/%d/%d, CUs across the edge %d, "
+                  "costs on a margin bound %d",
                   ctus, guarded_ctus, nxn_cus, nxn_pu_rank[0], nxn_pu_rank[1], nxn_switches,
                   nxn_mixed_cus, nxn_lost, split8_trials, split8_won, split8_other_rank,
                   other_rank[0], other_rank[1], other_rank[2], other_rank[3], chroma34,
                   unsplit_won, nxn_under_parent, mixed_ctus, later_chroma[0], later_chroma[1],
                   later_chroma[2], later_chroma[3], later_chroma_right, later_chroma_bottom,
                   nxn_chroma_dm, nxn_chroma_dm_right, nxn_chroma_dm_bottom, narrow_split,
-                  narrow_split_alone, narrow_unsplit, narrow_both, narrow_fallback, narrowed[0],
-                  narrowed[1], narrowed[2], edge_cus, margin_ties);
+                  narrow_split_alone, narrow_split_refused, narrow_unsplit, narrow_both,
+                  narrow_fallback, narrowed[0], narrowed[1], narrowed[2], edge_cus, margin_ties);
     return line;
   }
 };
@@ -280,8 +284,10 @@ class RoughChoice {
 // The model's choice must equal the one worked out here. The CUs of the coded tree, those that hold
 // a CU record of their own size or smaller, are then counted by the side they kept. A CU narrowed
 // to its split never takes the fallback. Only such a CU takes its split alone, which leaves it no
-// record of its own and sets the fallback flag, and a record of its own size shows both sides
-// searched in full.
+// record of its own, and a record of its own size shows both sides searched in full. It must take
+// its split alone inside a CU that codes its unsplit side beside a split, which in the coded tree
+// is any enclosing CU with a 2Nx2N hypothesis that did not take its split alone. Elsewhere it
+// takes it only when refused, so the fallback flag must be set.
 inline void count_rough_choice(SearchStats& stats, const SyntaxView& view,
                                const std::vector<tpz::CuPath>& paths,
                                const std::array<bool, 21>& split_alone, const tpz::RoughCtu& rough,
@@ -345,12 +351,26 @@ inline void count_rough_choice(SearchStats& stats, const SyntaxView& view,
           throw std::logic_error(where + "unsplit CU explores its split");
         ++stats.narrow_unsplit;
         stats.narrow_fallback += fallback;
+        continue;
+      }
+
+      bool beside_above = false;
+      for (int up = 0; up < depth; ++up) {
+        const int up_size = 64 >> up;
+        const int up_x = x / up_size * up_size, up_y = y / up_size * up_size;
+        beside_above = beside_above || (choice.inside(up, up_x, up_y) && choice.has_2nx2n(up) &&
+                                        !split_alone[size_t(tpz::pu_index(up, up_x, up_y))]);
+      }
+      if (split_alone[size_t(index)] && whole >= 0)
+        throw std::logic_error(where + "split takes its split alone but is coded whole");
+      if (beside_above) {
+        if (!split_alone[size_t(index)])
+          throw std::logic_error(where + "split keeps its unsplit side inside a CU beside a split");
+        ++stats.narrow_split_alone;
       } else if (split_alone[size_t(index)]) {
-        if (whole >= 0)
-          throw std::logic_error(where + "split takes its split alone but is coded whole");
         if (!view.fallback_guard)
           throw std::logic_error(where + "split takes its split alone without the fallback flag");
-        ++stats.narrow_split_alone;
+        ++stats.narrow_split_refused;
       } else {
         if (whole >= 0 && (fallback || !paths[size_t(whole)].split_explored))
           throw std::logic_error(where + "split is coded whole without searching both sides");

@@ -180,9 +180,10 @@ Test                                    What it shows
                                         with ``ROUGH_SPLIT`` clear
 ``rough_split_split_ripple``,           the rough split choice narrowing CUs to
 ``rough_split_fallback_mandel``,        the split, also at the lowest
-``rough_split_unsplit_mandel``          ``GUARD_FALLBACK`` where some of them
-                                        take their split alone, and to the
-                                        unsplit CU (see below)
+``rough_split_unsplit_mandel``          ``GUARD_FALLBACK`` in {0,4} and {1,4},
+                                        where some 32x32 CUs of {1,4} are
+                                        refused and take their split alone, and
+                                        to the unsplit CU (see below)
 ``rough_split_margin0_mandel``,         ``SPLIT_MARGIN`` 0 and 15 on the window
 ``rough_split_margin15_mandel``         of ``rough_split_unsplit_mandel``, so
                                         every CU keeps one side, or most keep
@@ -347,18 +348,25 @@ fails the test when the model's choice of any CU differs. A CU that takes its
 split alone leaves no CU record of its own, so the model also returns the CUs
 of depth 0 to 2 that took it. The harness fails a test where the model splits
 a CU narrowed to its unsplit CU, codes a CU narrowed to its split by the
-fallback, or codes one whole without searching both sides. It also fails a
-test where a CU takes its split alone without being narrowed to its split, or
-in a CTU whose fallback flag is clear. The counters below then count the CUs of
-depth 0 to 2 in the coded tree, those that hold a CU record of their own size
-or smaller.
+fallback, or codes one whole without searching both sides. A CU narrowed to
+its split must take its split alone inside a CU that runs beside its children.
+In the coded tree that is any enclosing CU with a 2Nx2N hypothesis that did
+not take its split alone, because such a CU coded its unsplit side and
+explored its split. Elsewhere the CU takes its split alone only when its full
+search was refused, so the harness fails a test where that happens in a CTU
+whose fallback flag is clear, and one where a CU not narrowed to its split
+takes its split alone. The counters below then count the CUs of depth 0 to 2 in
+the coded tree, those that hold a CU record of their own size or smaller.
 
 ========================  =====================================================
 Counter                   CUs counted
 ========================  =====================================================
 ``narrow_split``          narrowed to the split, whose full search was
                           admitted, so both sides were coded
-``narrow_split_alone``    narrowed to the split, whose full search was refused,
+``narrow_split_alone``    narrowed to the split inside a CU that runs beside
+                          its children, so the CU took its split alone without
+                          an admission
+``narrow_split_refused``  narrowed to the split, whose full search was refused,
                           so the CU took its split alone
 ``narrow_fallback``       narrowed to the unsplit CU or left with both sides,
                           and coded by the fallback
@@ -372,11 +380,15 @@ Counter                   CUs counted
 ========================  =====================================================
 
 The ``rough_split_`` tests hold these counts, and the block must match the
-model bit for bit on them. A 64x64 CU never takes its split alone, because
-its full search with nothing before it costs at most 2,180 in chain, the
-largest chain reserve plus ``H``, and 896 in beats, which every accepted
-``GUARD_FALLBACK`` holds. ``narrow_split_alone`` therefore counts 32x32 and
-16x16 CUs only.
+model bit for bit on them. A 64x64 CU never takes its split alone, because no
+CU encloses it and its full search with nothing before it costs at most 2,180
+in chain, the largest chain reserve plus ``H``, and 896 in beats, which every
+accepted ``GUARD_FALLBACK`` holds. In the reset depth range an inside 64x64 CU
+that explores its split therefore runs beside its children, its narrowed 32x32
+and 16x16 CUs take their split alone at once, and ``narrow_split`` counts
+64x64 CUs only. A refusal needs a CU narrowed to its split that no CU running
+beside its children encloses, such as a 32x32 CU in {1,3} or {1,4}, or one in
+a CTU whose 64x64 CU crosses the picture edge.
 
 A CU exactly on a bound of the margin is rare. At the reset margin of 3 the
 200x120 fractal in 8-bit planar at QP 13 and a 128x64 window of the saddle in
@@ -386,7 +398,8 @@ The counts of each test are in ``dv/tests/cases/speculation_stripes.txt``,
 ``dv/tests/cases/search_paths.txt``,
 ``dv/tests/cases/chroma_after_luma.txt`` and
 ``dv/tests/cases/rough_split.txt``. The floors of the ``rough_split_`` tests
-are about 80% of the model's counts in ``--model-only`` runs.
+are about 80% of the model's counts in ``--model-only`` runs, and 1 where the
+model counts one or two.
 
 Seeds 104, 203 and 303 join ``random_mixed_*``, ``random_spec33_*`` and
 ``random_spec44_*``, and ``random_init_seed17`` (the stripes in {4,4} and
@@ -429,9 +442,13 @@ Test                        What it shows
                             specification's {3,4} example, a 64x64 CU in
                             {0,1}, a CTU at the picture edge, the range
                             {1,3} and NxN alone), the walk of a CTU narrowed
-                            to the split at three pairs of limits, the
-                            refused guard limits, and its decode path
-                            against its own encoder
+                            to the split at four pairs of limits, with CUs
+                            that search both sides, take their split alone
+                            at once and are refused, the specification's
+                            stripes, whose 64x64 CU narrowed to the split
+                            searches both sides and wins, the refused guard
+                            limits, and its decode path against its own
+                            encoder
 ``test-fetch``              AXI burst shapes, 4 KB splits, pair and merged
                             bursts, at most eight outstanding, padded slot
                             contents and downsampled copies, descriptors and

@@ -130,15 +130,19 @@ depth 0 to 2 again from the model's rough costs and fails the test when the
 model's choice differs (see the test plan). The block's choice then shows in
 its streams, which must match the model's bit for bit. A CU narrowed to its
 unsplit hypothesis codes other CU records than one with both sides, and the
-count follows its shorter walk. A CU narrowed to its split is coded like one
-with both sides while the guard admits its full search. It shows in the
+count follows its shorter walk. A CU narrowed to its split shows in the
 streams through its reserve, which the CUs walked before it hold in their
-rest, and once the guard refuses its full search through its split alone, the
-count of the statistics beat and the fallback flag. The ``rough_split_`` tests
-hold floors on how often each side is kept and how often a CU narrowed to its
-split is searched in full or takes its split alone, so a change that stops
-narrowing fails them. The checkers of tpz_rmd and tpz_tree carry its cover
-points (see Cover points).
+rest. Inside a CU that runs beside its children it takes its split alone at
+once, so it has no CU record of its own, codes its split flag as 1 and adds
+nothing to the count. Elsewhere it is coded like one with both sides while the
+guard admits its full search, and once the guard refuses it, it takes its
+split alone and sets the fallback flag. The harness checks the path of each
+such CU against these rules, from the CU records and the model's list of the
+CUs that took their split alone. The ``rough_split_`` tests hold floors on how
+often each side is kept and how often a CU narrowed to its split is searched
+in full, takes its split alone at once or takes it when refused, so a change
+that stops narrowing fails them. The checkers of tpz_rmd and tpz_tree carry
+its cover points (see Cover points).
 
 Coverage
 --------
@@ -191,10 +195,11 @@ Checker                     Cover points
 ``tpz_tree_chk``            a CTU handed to tpz_out while it still holds the
                             other half, both lanes committing in one cycle,
                             results offered on both lanes in one cycle, a
-                            CU narrowed to its unsplit hypothesis, the child
-                            of a CU narrowed to its split and admitted, and
-                            a CU narrowed to its split that takes the
-                            fallback
+                            CU narrowed to its unsplit hypothesis, a CU
+                            narrowed to its split that is admitted, one that
+                            takes its split alone at once inside a CU
+                            running beside its children, and one that is
+                            refused and takes its split alone
 ``tpz_out_chk``             each stream stalled on a ``tlast`` beat, the
                             first beat of a picture's first packet with
                             ``tuser`` on each stream, a picture done

@@ -140,7 +140,7 @@ build.
 
 | Figure | Value | Target |
 |---|---|---|
-| Model self-tests | 438 passed, 0 failed | `make test-model` |
+| Model self-tests | 459 passed, 0 failed | `make test-model` |
 | Top-level tests, bit-exact with all three invariants, 200-cycle latency and 10% stalls by default | 88 passed, 0 failed, 15 known failures (the cycle budgets below) | `make test-top` |
 | tpz_rdo unit tests | 49 passed, 0 failed | `make test-rdo` |
 | tpz_rmd unit tests, with every rough split choice compared with the model | 20 passed, 0 failed | `make test-rmd` |

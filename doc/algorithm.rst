@@ -578,8 +578,8 @@ the other. With a depth range of two adjacent depths this is every CU that
 codes an unsplit hypothesis and explores its split, and in wider ranges the
 deeper levels run one after another in the child context.
 
-For example, over the whole depth range the 64x64 CU of an inside CTU always
-runs beside its children. Its full search costs at most
+For example, over the whole depth range the 64x64 CU of an inside CTU runs
+beside its children unless it is narrowed to its unsplit hypothesis. Its full search costs at most
 ``max(1,064, 2,176) + 4 = 2,180`` in chain, within every ``GUARD_FALLBACK``
 that PUSH accepts, so it keeps both sides even when narrowed to its split,
 while a 32x32 or 16x16 CU narrowed to its split codes its split alone.

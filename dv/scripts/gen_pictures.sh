@@ -36,7 +36,16 @@ block_hash() {
 }
 blocks="format=yuv420p10le,geq=lum='$(block_hash 12345)':cb='$(block_hash 54321)':cr='$(block_hash 98765)'"
 
-# name, size, lavfi source graph
+# Sine stripes at 60 degrees with a period of 8 samples in every plane, each in its own
+# coordinates. Each format gets a graph at its own depth, because the 8-bit file converted from
+# the 10-bit one would round differently.
+stripes60() {
+  local format=$1 max=$2
+  local sample="floor((0.5+0.5*sin(2*PI*(X*cos(PI/3)+Y*sin(PI/3))/8))*$max)"
+  echo "format=$format,geq=lum='$sample':cb='$sample':cr='$sample'"
+}
+
+# name, size, lavfi source graph, and a graph of the 8-bit planar file where it has its own
 # Every random source has a fixed seed or fixed points, so the files are the same on every run
 test_pictures=(
   "testsrc2 64x64 testsrc2=size=64x64"
@@ -64,6 +73,7 @@ test_pictures=(
   # Quality pictures
   "mandel_iter64 64x64 color=size=64x64,$mandel_iter64"
   "blocks 64x64 color=size=64x64,$blocks"
+  "stripes60 64x64 color=size=64x64,$(stripes60 yuv420p10le 1023) color=size=64x64,$(stripes60 yuv420p 255)"
 )
 
 # Uniform 10-bit noise with a seed, for the period sweep of make perf
@@ -94,19 +104,23 @@ else
 fi
 
 for entry in "${pictures[@]}"; do
-  read -r name size graph <<<"$entry"
-
-  # geq runs after the source with a fixed slice count. It gives every slice its own random
-  # state, so the noise pictures would otherwise change with the machine's core count. 9 is the
-  # count that ffmpeg picks on 8 cores, where the recorded figures were measured.
-  filters=()
-  [[ $graph == *geq=* ]] && filters=(-filter_threads 9 -vf "${graph#*,}")
+  read -r name size graph graph8 <<<"$entry"
 
   for format in yuv420p p010le; do
     suffix=$([[ $format == p010le ]] && echo p010 || echo planar8)
     file="$out_dir/${name}_${size}_${suffix}.yuv"
     source=$graph
-    [[ ${#filters[@]} -gt 0 ]] && source=${graph%%,*}
+    [[ $format == yuv420p && -n $graph8 ]] && source=$graph8
+
+    # geq runs after the source with a fixed slice count. It gives every slice its own random
+    # state, so the noise pictures would otherwise change with the machine's core count. 9 is the
+    # count that ffmpeg picks on 8 cores, where the recorded figures were measured.
+    filters=()
+    if [[ $source == *geq=* ]]; then
+      filters=(-filter_threads 9 -vf "${source#*,}")
+      source=${source%%,*}
+    fi
+
     ffmpeg -hide_banner -loglevel error -y -f lavfi -i "$source" "${filters[@]}" \
       -frames:v 1 -f rawvideo -pix_fmt "$format" "$file"
   done

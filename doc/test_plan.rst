@@ -78,6 +78,29 @@ picture, and the CTU where it occurred. Target 1 of the requirements is
 3,000 cycles per CTU for a whole 2160p picture at a 200-cycle latency and 10%
 stalls on both streams.
 
+The rough split choice as first built made the reset range slower, so two
+sets of tests hold its period to the build before the choice, at the settings
+of ``cycles_target_noise_reset``. ``cycles_period_noise_reset`` holds the
+noise test picture, and ``cycles_period_noise_seed*_reset`` in ``make perf``
+hold every seeded noise picture to the largest figures of that build over the
+seeds. The harness compares the exact mean, which was 6,769.1 on the test
+picture (47,384 cycles over seven periods), so its mean budget is 6,769.2
+because a budget of 6,769 would fail the build the figure came from. Both sets
+are marked ``known=cycle-budget`` until the reset range is back within them.
+The figures below come from these rows run on each build. All eight seeds
+ran on the build before the choice, where the largest mean is that of seed 8
+(6,898.7) and the largest worst that of seed 5. Only seed 8 ran on the build
+with the choice as first built.
+
+=============================  ======  ======  ===========================
+Build                          Mean    Worst   Test
+=============================  ======  ======  ===========================
+before the rough split choice  6,769   6,959   ``cycles_period_noise_reset``
+before the rough split choice  6,899   7,800   ``cycles_period_noise_seed*_reset``
+choice as first built          6,830   7,487   ``cycles_period_noise_reset``
+choice as first built          7,030   7,701   ``cycles_period_noise_seed8_reset``
+=============================  ======  ======  ===========================
+
 Top-level tests
 ---------------
 
@@ -86,6 +109,18 @@ The pictures come from ffmpeg's lavfi sources (``dv/scripts/gen_pictures.sh``).
 reference takes when no neighbour is available. ``ramp``, ``saddle`` and
 ``ripple`` are smooth luma around that level (a shallow diagonal ramp,
 ``512 + x * y / 64`` and ``512 + 30 * sin(x / 4 + y / 8)``).
+
+``stripes60``, the picture of the ``quality_stripes60_*`` rows, holds stripes
+at 60 degrees with a period of 8 samples in every plane, each plane in its own
+coordinates. A sample is ``floor((0.5 + 0.5 * sin(2 * pi * (x * cos 60 + y *
+sin 60) / 8)) * max)``, with ``max`` 1,023 in the P010 file and 255 in the
+8-bit planar file. Each file comes from a graph at its own depth instead of a
+conversion of the other, so the first luma row reads 127, 176, 217, 245, 255,
+245, 217 and 176 in 8 bits. The rough split choice as first built came to
+1.74 to 2.12 times the J of the exhaustive search there (``make quality``),
+and the model of the current specification matches the exhaustive search
+exactly in all eight rows (``make quality-tool``, ``tpz_quality`` at the
+reset settings).
 
 ======================================  =======================================
 Test                                    What it shows
@@ -154,6 +189,10 @@ Test                                    What it shows
                                         and the 256x192 fractal at QP 27
                                         (its lower 256x128), every
                                         steady-state period held to 3,000
+``cycles_period_noise_reset``           the reset-range period of the noise
+                                        test picture held to that of the build
+                                        before the rough split choice (see
+                                        Measurements)
 ``other_rank_every_size``               a candidate other than the first wins
                                         at 8x8, 16x16, 32x32 and 64x64, at
                                         least 10, 6, 5 and 3 times
@@ -238,11 +277,12 @@ Test                                    What it shows
                                         that reset leaves alone
 ``quality_*`` (``make quality``)        target 3 on one-CTU pictures (the
                                         fractal at 64 iterations, random flat
-                                        8x8 blocks and noise) at QPs 22, 27, 32
-                                        and 37 in both bit depths, with the
-                                        reset settings: ``--quality-limit
-                                        1.04`` fails a picture whose total J,
-                                        read from the block's header QPs and
+                                        8x8 blocks, noise and stripes at 60
+                                        degrees) at QPs 22, 27, 32 and 37 in
+                                        both bit depths, with the reset
+                                        settings: ``--quality-limit 1.04``
+                                        fails a picture whose total J, read
+                                        from the block's header QPs and
                                         trailers, is above 1.04 times that of
                                         the model's exhaustive search, and
                                         exits with 4 when that is its only
@@ -397,8 +437,10 @@ CTU), at an explicit 200-cycle latency and 10% stalls. The harness simulates abo
 checkers, so the 2160p picture will take about 14 minutes once it meets the
 target. ``cycles_guard_noise_seed*`` and ``cycles_target_noise_seed*`` code
 eight 256x128 pictures of seeded 10-bit noise in every two-depth range and the
-reset range at the settings of the ``cycles_guard_*`` tests, and ``make perf``
-also runs the ``layout_*`` rows of the tpz_fetch list, the worst bases and
+reset range at the settings of the ``cycles_guard_*`` tests,
+``cycles_period_noise_seed*_reset`` hold their reset-range periods to the
+build before the rough split choice (see Measurements), and ``make perf`` also
+runs the ``layout_*`` rows of the tpz_fetch list, the worst bases and
 strides of a layout sweep at a 200-cycle latency.
 
 Unit tests

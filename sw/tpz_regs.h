@@ -130,7 +130,7 @@
 #define TPZ_PIC_GUARD_FALLBACK_MASK   0xFFFF0000u
 
 /* Reset values of the search registers */
-#define TPZ_PIC_SEARCH_RESET     0x00002540u
+#define TPZ_PIC_SEARCH_RESET     0x00003540u
 #define TPZ_PIC_RMD_CAP_RESET    0x000AAAAAu
 #define TPZ_PIC_RDO_COUNT_RESET  0x000002FEu
 #define TPZ_PIC_GUARD_RESET      0x0A280A28u

@@ -201,7 +201,7 @@ module tpz_ctl_formal
       tu_split <= 1'b1;
       strong_smooth <= 1'b0;
       rough_split <= 1'b1;
-      split_margin <= 4'd2;
+      split_margin <= 4'd3;
       rmd_cap <= 20'hAAAAA;
       rdo_count <= 10'h2FE;
       guard_split <= 16'd2600;

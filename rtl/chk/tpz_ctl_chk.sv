@@ -328,7 +328,7 @@ module tpz_ctl_chk
       model_tu_split <= 1'b1;
       model_strong_smooth <= 1'b0;
       model_rough_split <= 1'b1;
-      model_split_margin <= 4'd2;
+      model_split_margin <= 4'd3;
       model_rmd_cap <= 20'hAAAAA;
       model_rdo_count <= 10'h2FE;
       model_guard_split <= 16'd2600;

@@ -92,7 +92,7 @@ module tpz_ctl
   // Search settings out of reset
   localparam logic [DepthW-1:0] ResetDepthMin = 3'd0;
   localparam logic [DepthW-1:0] ResetDepthMax = 3'd4;
-  localparam logic [SplitMarginW-1:0] ResetSplitMargin = 4'd2;
+  localparam logic [SplitMarginW-1:0] ResetSplitMargin = 4'd3;
   localparam logic [NumDepths-1:0][RmdCapW-1:0] ResetRmdCap = {NumDepths{4'd10}};
   localparam logic [NumDepths-1:0][RdoCountW-1:0] ResetRdoCount = {2'd2, 2'd3, 2'd3, 2'd3, 2'd2};
   localparam logic [GuardW-1:0] ResetGuardSplit = 16'd2600;

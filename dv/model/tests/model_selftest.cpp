@@ -649,7 +649,7 @@ Encoded encode_and_decode(PicConfig& cfg, const Layout& layout, const SampleValu
 
 void test_reset_settings() {
   const PicConfig cfg{};
-  const uint32_t search = 0x2540;
+  const uint32_t search = 0x3540;
   const uint32_t rmd_cap = 0xAAAAA;
   const uint32_t rdo_count = 0x2FE;
   const uint32_t guard = 0x0A280A28;

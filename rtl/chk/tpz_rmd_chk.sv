@@ -36,13 +36,10 @@ module tpz_rmd_chk
     input logic  [       1:0] half_busy,
 
     input logic                    rough_split,
-    input logic                    narrow_run,
-    input logic                    narrow_finished,
     input logic                    narrow_busy,
-    input logic                    narrow_fold,
-    input logic                    narrow_pass_write,
+    input logic                    narrow_from_leaf,
+    input logic                    narrow_from_up,
     input logic                    narrow_tie,
-    input logic    [   DepthW-1:0] store_wr_depth,
     input logic                    choice_wr_en,
     input logic    [NarrowPuW-1:0] choice_wr_pu,
     input narrow_e                 choice_wr_value,
@@ -198,8 +195,8 @@ module tpz_rmd_chk
   a_read_handed_half :
   assert property (@(posedge clk) disable iff (!rst_n) cand_en |-> half_busy[cand_half]);
 
-  // Rough split choices: written into the CTU's own half during the pass,
-  // once per CU, and only for a CU whose four children were ranked
+  // Rough split choices: written into the CTU's own half while it is
+  // ranked, once per CU, and only for a CU whose four children were ranked
   logic [NarrowPus-1:0] chosen;
   logic [3:0] children_ranked;
 
@@ -249,19 +246,25 @@ module tpz_rmd_chk
   a_choice_before_handover :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> !choice_wr_en && !narrow_busy);
 
-  a_pass_after_ranking :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    narrow_run |-> !narrow_fold && !store_wr_en && !narrow_busy);
+  // Every CU of depths 0 to 2 that was ranked with its four children is
+  // narrowed, and has its choice by the hand-over
+  logic [NarrowPus-1:0] narrowed;
 
-  // The costs have one write port shared by the ranker, the fold and the pass
-  a_cost_writes_apart :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !(narrow_fold && store_wr_en && store_wr_depth <= 3'd3)
-        && !(narrow_pass_write && (narrow_fold || store_wr_en)));
+  always_comb begin
+    for (int pu = 0; pu < NarrowPus; pu++) begin
+      logic [PuIdxW-1:0] first_child;
+      first_child = PuIdxW'(4 * pu + 1);
+      narrowed[pu] = written[pu] && written[first_child] && written[first_child+1]
+          && written[first_child+2] && written[first_child+3];
+    end
+  end
 
-  // The pass visits 21 CUs and drains once per depth
-  a_pass_short :
-  assert property (@(posedge clk) disable iff (!rst_n) narrow_run |-> ##[1:48] narrow_finished);
+  a_choice_complete :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid && rough_split |-> chosen == narrowed);
+
+  // One CU is decided per cycle, by a fourth leaf or by a climbing T
+  a_narrow_one_node :
+  assert property (@(posedge clk) disable iff (!rst_n) !(narrow_from_leaf && narrow_from_up));
 
   // Reads of a half return a choice only for CUs of depths 0 to 2 of a CTU
   // with ROUGH_SPLIT set

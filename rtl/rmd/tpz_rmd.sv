@@ -3,9 +3,9 @@
 // The walk lists the blocks of every searched PU, depth by depth. The gather
 // reads each block's references and original rows while the scoring side
 // predicts the block before it in every mode of its list and sorts the costs.
-// The best candidates go into the free half of the candidate store, and once
-// the CTU is ranked the rough split choices follow them before the half is
-// handed to tpz_tree with the CTU.
+// The best candidates go into the free half of the candidate store. The rough
+// split choices are decided as the PUs are ranked and are complete when the
+// half is handed to tpz_tree with the CTU.
 module tpz_rmd
   import tpz_pkg::*;
   import tpz_rmd_pkg::*;
@@ -27,7 +27,6 @@ module tpz_rmd
     StSetupRing,
     StSetupTables,
     StRun,
-    StNarrow,
     StDone
   } state_e;
 
@@ -235,26 +234,20 @@ module tpz_rmd
   );
 
   // Rough split choice
-  logic narrow_run;
-  logic narrow_finished;
   logic choice_wr_en;
   logic [NarrowPuW-1:0] choice_wr_pu;
   narrow_e choice_wr_value;
-
-  assign narrow_run = state == StRun && done && rough_split;
 
   tpz_rmd_narrow u_narrow (
       .clk            (clk),
       .rst_n          (rst_n),
       .start          (start),
-      .depth_min      (depth_min),
       .depth_max      (depth_max),
+      .rough_split    (rough_split),
       .split_margin   (split_margin),
       .cost_wr_en     (store_wr_en),
       .cost_wr_pu     (store_wr_at),
       .cost_wr_jrmd   (store_wr_jrmd),
-      .run            (narrow_run),
-      .finished       (narrow_finished),
       .choice_wr_en   (choice_wr_en),
       .choice_wr_pu   (choice_wr_pu),
       .choice_wr_value(choice_wr_value)
@@ -290,14 +283,7 @@ module tpz_rmd
         StSetupRing: state <= StSetupTables;
         StSetupTables: state <= StRun;
         StRun: begin
-          if (done && rough_split) state <= StNarrow;
-          else if (done) begin
-            out_valid <= 1'b1;
-            state <= StDone;
-          end
-        end
-        StNarrow: begin
-          if (narrow_finished) begin
+          if (done) begin
             out_valid <= 1'b1;
             state <= StDone;
           end

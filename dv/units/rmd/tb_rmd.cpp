@@ -53,6 +53,9 @@ struct TestSpec {
   int read_gap_percent = 0;
   bool report_cycles = false;
   int reset_after_ctus = -1;
+
+  // Run the pictures again with ROUGH_SPLIT clear, which must not move any CTU by a cycle
+  bool same_cycles_without_choice = false;
 };
 
 struct Picture {
@@ -154,6 +157,9 @@ class RmdBench : public UnitBench<Vtpz_rmd_tb, RmdBench> {
   void reset();
   void drive();
   void check_entry(const CtuJob& ctu, int pu_index);
+  std::vector<tpz::RoughCtu> expected_ctus(const Picture& picture) const;
+  uint64_t run_ctus(const TestSpec& spec);
+  void check_cycles_without_choice(const TestSpec& spec);
 
   const TestSpec* spec_ = nullptr;
 
@@ -364,6 +370,94 @@ void RmdBench::drive() {
   }
 }
 
+std::vector<tpz::RoughCtu> RmdBench::expected_ctus(const Picture& picture) const {
+  const PictureSpec& spec = picture.spec;
+  tpz::PicConfig cfg{};
+  cfg.width = uint32_t(spec.width);
+  cfg.height = uint32_t(spec.height);
+  cfg.bd10 = spec.bd10;
+  cfg.bank = spec.bank;
+  cfg.qp = spec.qp;
+  cfg.depth_min = spec.depth_min;
+  cfg.depth_max = spec.depth_max;
+  cfg.strong_smooth = spec.strong;
+  cfg.rough_split = spec.rough_split;
+  cfg.split_margin = spec.split_margin;
+  cfg.rmd_cap = spec.cap;
+  cfg.rdo_count = spec.count;
+  return tpz::rough_search_picture(cfg, tables_[spec.bank], picture.luma);
+}
+
+// Every CTU in and out from reset, with every entry read; the cycles of the last run
+uint64_t RmdBench::run_ctus(const TestSpec& spec) {
+  auto restart = [&]() {
+    next_in_ = next_out_ = 0;
+    in_offered_ = false;
+    clear_slots();
+    reading_ = -1;
+    pending_pu_ = -1;
+    for (CtuJob& ctu : ctus_) ctu.out_seen = false;
+    reset();
+    progress_cycle_ = cycle_;
+  };
+  restart();
+  uint64_t start = cycle_;
+  bool reset_done = spec.reset_after_ctus < 0;
+  while (next_out_ < ctus_.size() || reading_ >= 0) {
+    drive();
+    cycle();
+
+    // A reset in the middle of a CTU drops everything, then the whole list runs again
+    if (!reset_done && int(next_in_) > spec.reset_after_ctus &&
+        cycle_ - ctus_[spec.reset_after_ctus].in_cycle > 500) {
+      reset_done = true;
+      std::printf("INFO %s: reset with %zu CTUs in and %zu out, %d entries read\n", spec.name.c_str(), next_in_,
+                  next_out_, entries_checked_);
+      restart();
+      start = cycle_;
+      continue;
+    }
+    if (too_many_assertions()) break;
+    if (cycle_ - progress_cycle_ > kStuckCycles) {
+      error("no progress for %d cycles: %zu of %zu CTUs in, %zu out", kStuckCycles, next_in_, ctus_.size(), next_out_);
+      break;
+    }
+  }
+  const uint64_t cycles = cycle_ - start;
+  dut_->in_valid = 0;
+  dut_->out_ready = 0;
+  dut_->cand_en = 0;
+  dut_->cand_release = 0;
+  for (int i = 0; i < 20; ++i) cycle();
+  if (dut_->out_valid) error("CTU out offered with no CTU in");
+  return cycles;
+}
+
+// The same CTUs with ROUGH_SPLIT clear: the same cycles from CTU in to out and between CTU starts
+void RmdBench::check_cycles_without_choice(const TestSpec& spec) {
+  const std::vector<CtuJob> with_choice = ctus_;
+  for (Picture& picture : pictures_) {
+    picture.spec.rough_split = false;
+    picture.expected = expected_ctus(picture);
+  }
+  run_ctus(spec);
+  int moved = 0;
+  for (size_t index = 0; index < ctus_.size(); ++index) {
+    const uint64_t latency = ctus_[index].out_cycle - ctus_[index].in_cycle;
+    const uint64_t latency_choice = with_choice[index].out_cycle - with_choice[index].in_cycle;
+    const uint64_t spacing = index == 0 ? 0 : ctus_[index].in_cycle - ctus_[index - 1].in_cycle;
+    const uint64_t spacing_choice = index == 0 ? 0 : with_choice[index].in_cycle - with_choice[index - 1].in_cycle;
+    if (latency == latency_choice && spacing == spacing_choice) continue;
+    ++moved;
+    error("CTU %zu with ROUGH_SPLIT clear: in to out %llu cycles and %llu since the previous start, against %llu and "
+          "%llu with it set",
+          index, (unsigned long long)latency, (unsigned long long)spacing, (unsigned long long)latency_choice,
+          (unsigned long long)spacing_choice);
+  }
+  std::printf("INFO %s: with ROUGH_SPLIT clear %zu CTUs, %d with other cycles\n", spec.name.c_str(), ctus_.size(),
+              moved);
+}
+
 bool RmdBench::run(const TestSpec& spec) {
   spec_ = &spec;
   start_test(spec.name, spec.seed);
@@ -378,20 +472,7 @@ bool RmdBench::run(const TestSpec& spec) {
     Picture picture;
     picture.spec = picture_spec;
     fill_picture(picture, rng_);
-    tpz::PicConfig cfg{};
-    cfg.width = uint32_t(picture_spec.width);
-    cfg.height = uint32_t(picture_spec.height);
-    cfg.bd10 = picture_spec.bd10;
-    cfg.bank = picture_spec.bank;
-    cfg.qp = picture_spec.qp;
-    cfg.depth_min = picture_spec.depth_min;
-    cfg.depth_max = picture_spec.depth_max;
-    cfg.strong_smooth = picture_spec.strong;
-    cfg.rough_split = picture_spec.rough_split;
-    cfg.split_margin = picture_spec.split_margin;
-    cfg.rmd_cap = picture_spec.cap;
-    cfg.rdo_count = picture_spec.count;
-    picture.expected = tpz::rough_search_picture(cfg, tables_[picture_spec.bank], picture.luma);
+    picture.expected = expected_ctus(picture);
 
     // 32x32 prediction blocks whose references the strong filter changes
     if (picture_spec.strong) {
@@ -440,45 +521,7 @@ bool RmdBench::run(const TestSpec& spec) {
     }
   }
 
-  auto restart = [&]() {
-    next_in_ = next_out_ = 0;
-    in_offered_ = false;
-    clear_slots();
-    reading_ = -1;
-    pending_pu_ = -1;
-    for (CtuJob& ctu : ctus_) ctu.out_seen = false;
-    reset();
-    progress_cycle_ = cycle_;
-  };
-  restart();
-  uint64_t start = cycle_;
-  bool reset_done = spec.reset_after_ctus < 0;
-  while (next_out_ < ctus_.size() || reading_ >= 0) {
-    drive();
-    cycle();
-
-    // A reset in the middle of a CTU drops everything, then the whole list runs again
-    if (!reset_done && int(next_in_) > spec.reset_after_ctus &&
-        cycle_ - ctus_[spec.reset_after_ctus].in_cycle > 500) {
-      reset_done = true;
-      std::printf("INFO %s: reset with %zu CTUs in and %zu out, %d entries read\n", spec.name.c_str(), next_in_,
-                  next_out_, entries_checked_);
-      restart();
-      start = cycle_;
-      continue;
-    }
-    if (too_many_assertions()) break;
-    if (cycle_ - progress_cycle_ > kStuckCycles) {
-      error("no progress for %d cycles: %zu of %zu CTUs in, %zu out", kStuckCycles, next_in_, ctus_.size(), next_out_);
-      break;
-    }
-  }
-  dut_->in_valid = 0;
-  dut_->out_ready = 0;
-  dut_->cand_en = 0;
-  dut_->cand_release = 0;
-  for (int i = 0; i < 20; ++i) cycle();
-  if (dut_->out_valid) error("CTU out offered with no CTU in");
+  const uint64_t cycles = run_ctus(spec);
 
   // Cycles per CTU: input to output, and the spacing of outputs
   std::vector<uint64_t> latency, spacing;
@@ -490,7 +533,7 @@ bool RmdBench::run(const TestSpec& spec) {
   }
   std::printf("INFO %s: %zu CTUs, %d entries read, %d PUs mismatched, %d 32x32 blocks strong-smoothed, %llu cycles\n",
               spec.name.c_str(), ctus_.size(), entries_checked_, mismatched_pus_, strong_blocks_,
-              (unsigned long long)(cycle_ - start));
+              (unsigned long long)cycles);
   std::printf("INFO %s: rough split choices read: %d none, %d unsplit, %d split (%d of 64x64 and 32x32 CUs), %d "
               "mismatched\n",
               spec.name.c_str(), choices_seen_[0], choices_seen_[1], choices_seen_[2], large_cu_choices_,
@@ -507,6 +550,7 @@ bool RmdBench::run(const TestSpec& spec) {
                 (unsigned long long)spacing.front(), (unsigned long long)median, (unsigned long long)spacing.back(),
                 kCtuPeriod);
   }
+  if (spec.same_cycles_without_choice) check_cycles_without_choice(spec);
 
   const bool passed = finish_test();
   spec_ = nullptr;
@@ -543,13 +587,14 @@ std::vector<TestSpec> test_list() {
     return &tests.back();
   };
 
-  // Rankings exposed by three kept candidates where the depth allows
+  // Rankings exposed by three kept candidates where the depth allows, and the cycles per CTU of each range
   add("depth_0_1_bd8", 1, {picture(0, 128, 128, false, 22, 0, 1, false, C::kTexture)});
   add("depth_1_2_bd10_strong", 2, {picture(1, 128, 128, true, 37, 1, 2, true, C::kSmooth)});
   add("depth_2_3_bd8_strong", 3, {picture(2, 128, 128, false, 27, 2, 3, true, C::kTexture)});
   add("depth_3_4_bd10", 4, {picture(3, 128, 128, true, 22, 3, 4, false, C::kTexture)});
   add("depth_0_4_bd8", 5, {picture(4, 128, 128, false, 32, 0, 4, false, C::kTexture)});
   add("depth_0_4_bd10_strong", 6, {picture(5, 128, 128, true, 22, 0, 4, true, C::kSmooth)});
+  for (TestSpec& test : tests) test.same_cycles_without_choice = true;
   add("edge_200x120_bd10", 7, {picture(6, 200, 120, true, 30, 0, 4, true, C::kTexture)});
   add("edge_200x120_bd8", 8, {picture(7, 200, 120, false, 45, 1, 3, false, C::kNoise)});
   add("mixed_quadrants", 9, {picture(8, 128, 128, false, 22, 0, 4, false, C::kMixed)});
@@ -564,9 +609,11 @@ std::vector<TestSpec> test_list() {
   // Configuration changes between pictures
   PictureSpec third = picture(2, 128, 64, false, 51, 0, 4, true, C::kTexture);
   third.count = {1, 1, 1, 1, 1};
-  add("pictures_back_to_back", 11,
+  TestSpec* back_to_back = add(
+      "pictures_back_to_back", 11,
       {picture(0, 64, 64, false, 0, 0, 1, false, C::kNoise), picture(1, 200, 120, true, 40, 2, 3, false, C::kMixed),
        third});
+  back_to_back->same_cycles_without_choice = true;
 
   TestSpec* stalls = add("reader_stalls", 12, {picture(3, 192, 128, false, 22, 0, 4, false, C::kTexture)});
   stalls->out_stall_percent = 60;
@@ -592,6 +639,24 @@ std::vector<TestSpec> test_list() {
   add("rough_split_no_narrowed_cu", 42,
       {picture(0, 128, 128, false, 22, 0, 0, false, C::kTexture), picture(1, 128, 64, false, 22, 2, 2, false, C::kMixed),
        picture(2, 200, 120, true, 27, 3, 4, false, C::kTexture)});
+
+  // Short CTUs of one-CTU pictures straight after CTUs with narrowed CUs: lists of one, the deepest ranges and
+  // pictures of a single 8x8 CU
+  std::vector<PictureSpec> short_ctus = {picture(0, 200, 120, false, 27, 0, 4, false, C::kMixed),
+                                         picture(1, 64, 64, true, 22, 4, 4, false, C::kTexture),
+                                         picture(2, 64, 64, false, 32, 0, 4, false, C::kMixed),
+                                         picture(3, 24, 16, false, 22, 3, 4, false, C::kNoise),
+                                         picture(4, 64, 64, true, 27, 0, 2, false, C::kTexture),
+                                         picture(5, 8, 8, false, 37, 0, 4, false, C::kNoise),
+                                         picture(6, 8, 8, false, 22, 3, 3, false, C::kTexture),
+                                         picture(7, 16, 16, false, 22, 0, 4, false, C::kTexture)};
+  for (size_t index = 1; index < short_ctus.size(); ++index) {
+    short_ctus[index].cap = {1, 1, 1, 1, 1};
+    short_ctus[index].count = {1, 1, 1, 1, 1};
+  }
+  short_ctus[0].split_margin = 3;
+  TestSpec* short_next = add("rough_split_short_next_ctu", 43, short_ctus);
+  short_next->same_cycles_without_choice = true;
 
   PictureSpec full = picture(4, 256, 128, true, 22, 0, 4, true, C::kMixed);
   full.cap = {10, 10, 10, 10, 10};

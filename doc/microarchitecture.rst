@@ -240,56 +240,73 @@ Rough split choice
 
 tpz_rmd_narrow keeps ``B`` of every searched PU of depths 0 to 3 in flops (85
 entries of 29 bits), taken from the sorter's lowest cost as the PU is written
-and doubled at depths 0 and 1. The four 4x4 PUs of an 8x8 CU are written one
-after the other, so we add them up in an accumulator, and one cycle after the
-fourth the sum replaces the CU's depth-3 entry when it is lower. That entry is
-then ``T`` of the 8x8 CU.
+and doubled at depths 0 and 1. The choices are decided while the CTU is
+ranked, so they add no cycle to it.
 
-When the CTU's last PU is written and ``ROUGH_SPLIT`` is set, a pass climbs
-from the deepest narrowed depth (``DEPTH_MAX - 1``, at most 2) to
-``DEPTH_MIN``. It issues one CU a cycle in z-scan order into five stages. The
-first reads the CU's entry and its four children's, the next two add the
-children, the fourth takes the cheaper side and the difference, and the fifth
-forms ``SPLIT_MARGIN`` times the cheaper side from four shifted terms. The
-last stage compares that product with 16 times the difference, which is the
-rule of the specification rearranged so that only the cheaper side is
-multiplied. It then writes ``T``, the cheaper side, over the CU's ``B`` and
-the choice into the CTU's half of the candidate store. A depth starts once the
-one below it has drained, because its CUs read the ``T`` just written. A CU
-that was not searched passes as an empty slot and keeps ``NarrowNone``.
+The CUs of ``DEPTH_MAX`` are the leaves of the choice, and when it is 4 the
+8x8 CUs are. A leaf's ``T`` is its ``B``. For an 8x8 CU we add up its four
+4x4 PUs as they are written, and in the cycle of the fourth we take the
+smaller of that sum and the CU's ``B``. Leaves arrive in z-scan order, and in
+the next cycle each one adds its ``T`` to a running sum of its parent's
+children. The fourth child decides the parent in that same cycle. The
+parent's ``B`` is read, the cheaper side and the difference are formed,
+``SPLIT_MARGIN`` times the cheaper side is built from four shifted terms, and
+the CU is narrowed to the cheaper side when 16 times the difference beats
+that product. This is the rule of the specification rearranged so that only
+the cheaper side is multiplied. The choice goes into
+the CTU's half of the candidate store, and the cheaper side, the parent's
+``T``, is registered and added into the sum of its own parent in the next
+cycle in the same way. A CU that was not searched is not decided and keeps
+``NarrowNone``. Its parent was not searched either, because it crosses the
+picture edge or is shallower than ``DEPTH_MIN``.
 
-Each half of the store holds 21 choices, reset to ``NarrowNone`` when the
-half is cleared at the start of a CTU. With ``ROUGH_SPLIT`` clear the pass does
-not run. Otherwise it adds the CUs of the narrowed depths, five cycles per
-depth and one more to the CTU: 37 cycles when depths 0 to 2 are narrowed, 22
-for depth 2 alone and one cycle when no CU is narrowed.
+For example, in a CTU of depths 0 to 4 the fourth 4x4 PU of the last 8x8 CU
+is written in cycle ``W``. The last 16x16 CU is decided in ``W + 1``, the
+last 32x32 CU in ``W + 2`` and the 64x64 CU in ``W + 3``. The scoring side
+reports the end of the CTU three cycles after its last write at the
+earliest, so every choice is in the store before the CTU is handed over.
+``a_choice_before_handover`` and ``a_choice_complete`` in tpz_rmd_chk check
+this on every CTU.
 
-With the choice, ``make synth-unit SYN_UNIT=tpz_rmd`` gives 408,096 cells,
-54,383 um2 and +237 ps. tpz_rmd_narrow takes 19,214 cells (2,720 um2) and
-3,046 flops, most of them the costs, and its own paths keep more than
-1,300 ps of slack. The worst path is still the SATD's 4x4 result into the
-sorter's costs, whose logic the choice does not change.
+A leaf and a climbing ``T`` always add into sums of different depths, so
+each has its own adder. Fourth leaves come at least four cycles apart and a
+``T`` climbs for two cycles at most, so at most one CU is decided per cycle
+and one comparison serves every depth (``a_narrow_one_node``). Edge CUs deeper
+than ``DEPTH_MAX`` are ranked after the leaves and play no part. Each half of
+the store holds 21 choices, reset to ``NarrowNone`` when the half is cleared
+at the start of a CTU, and with ``ROUGH_SPLIT`` clear no choice is written.
+
+With the choice, ``make synth-unit SYN_UNIT=tpz_rmd`` gives 403,319 cells,
+53,681 um2 and +185 ps, against 408,096 cells, 54,383 um2 and +237 ps when a
+pass after the ranking decided the choices. tpz_rmd_narrow takes 18,677
+cells (2,444 um2) and 2,681 flops, most of them the costs. Its longest path
+runs from the climbing ``T`` through the decision into the choices of the
+candidate store, at +471 ps. The worst path of the unit runs from the state
+of tpz_rmd_score into the predictor's position registers, and the one
+before it from the SATD's 4x4 result into the sorter's costs, neither of
+which the choice touches.
 
 Cycles per CTU
 ~~~~~~~~~~~~~~
 
 ``make test-rmd`` reports the cycles from taking a CTU to handing it over on
-its pictures, with every list at its cap of 10 and ``ROUGH_SPLIT`` set:
+its pictures, with every list at its cap of 10. The depth tests run their
+pictures again with ``ROUGH_SPLIT`` clear and fail when any CTU takes another
+number of cycles or starts at another distance from the one before.
 
 ======================  ==================  ==============
 Depths searched         Test                Cycles per CTU
 ======================  ==================  ==============
-0 and 1                 ``depth_0_1_bd8``   2,635
-1 and 2                 ``depth_1_2_*``     2,628
-2 and 3                 ``depth_2_3_*``     2,645
-3 and 4                 ``depth_3_4_bd10``  2,891
-0 to 4                  ``depth_0_4_*``     6,800
+0 and 1                 ``depth_0_1_bd8``   2,628
+1 and 2                 ``depth_1_2_*``     2,618
+2 and 3                 ``depth_2_3_*``     2,623
+3 and 4                 ``depth_3_4_bd10``  2,890
+0 to 4                  ``depth_0_4_*``     6,763
 ======================  ==================  ==============
 
 Every two-depth range predicts for 2,560 cycles. Depths 3 and 4 add about one
 idle cycle for each of their 320 PUs, while the list of the PU just taken is
-built, and the other ranges add less than 70 cycles before the rough split
-pass. With lists of ten the
+built, and the other ranges add less than 70 cycles. With lists of ten the
 count is the same on every CTU of these tests, because neither the reads nor
 the lists make a PU wait.
 
@@ -1345,9 +1362,8 @@ earlier count, because the reserve lets the transform split trial run in
 more CUs while the count charges it beside the children. The rough split
 choice leaves the streams of that picture in the two-depth ranges unchanged, and it
 shortens the fractal's periods, whose CUs it narrows to one side. The reset
-range also runs all five depths through tpz_rmd, whose 6,800 cycles per CTU
-at the largest caps with the rough split pass (see Rough search) hold its
-period.
+range also runs all five depths through tpz_rmd, whose 6,763 cycles per CTU
+at the largest caps (see Rough search) hold its period.
 
 Rate tables and configuration
 -----------------------------

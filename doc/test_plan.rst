@@ -424,8 +424,11 @@ Test                        What it shows
                             model's rough search in the depth ranges {0,1}
                             to {3,4} and 0 to 4, both bit depths, strong
                             smoothing, 200x120 edges, a mixed quadrant, short
-                            lists, reader stalls, reset in mid-picture, and
-                            the cycles per CTU at the largest caps
+                            lists, reader stalls, reset in mid-picture,
+                            one-CTU pictures with lists of one straight after
+                            CTUs with narrowed CUs, and the cycles per CTU at
+                            the largest caps, which must not change when
+                            ``ROUGH_SPLIT`` is cleared
 ==========================  ==================================================
 
 tpz_rdo unit tests

@@ -516,7 +516,7 @@ The ten worst endpoints are position registers (``s1_pos``) of the rough
 predictor, on paths from the state of tpz_rmd_score (worst -106.3 ps, total
 negative slack -2,085 ps over the design). These paths failed by 27.7 ps
 before the clock uncertainty of 100 ps was added, and the rough split choice
-is not on them (tpz_rmd_narrow has +1,327 ps in ``make synth-unit``). The
+is not on them (tpz_rmd_narrow has +471 ps in ``make synth-unit``). The
 lane predictors of tpz_rdo have -24.8 ps, against +94 ps before the
 uncertainty. Only the ten worst paths were read, all of them in tpz_rmd.
 
@@ -537,7 +537,7 @@ tpz_out                   10,598     1,582   0       +1,494
 tpz_pre                   74,216     6,717   0       +449
 tpz_tree, edge stubbed    261,888    -       -       +169 (current constraints)
 tpz_rmd, before           410,977    26,177  16      +353
-tpz_rmd                   408,096    -       16      +237 (current constraints)
+tpz_rmd                   403,319    28,542  16      +185 (current constraints)
 tpz_rdo_cache             12,893     726     48      +1,474
 tpz_rdo_pred              185,808    4,140   0       +602
 tpz_rdo_fwd               108,572    2,975   0       +499

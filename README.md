@@ -157,7 +157,7 @@ build.
 | Issue of a dependent job, result taken to job on the lane port (architecture: 2) | at most 2 cycles for every request offered before its result, 4 cycles for one offered after it, as chroma blocks and the next 32x32 block of a candidate still are | `make test-top` (tpz_tree_chk, a_issue_delay) |
 | 4x4 loop turn, first prediction beat of one loop job to that of a job spliced from it (architecture: 9) | 9 cycles, 10 for the second job of a lane's pair, also with blocks predicted on both lanes; asserted on every loop job whose original was loaded when it was taken | `make test-rdo` (loop_chain*) |
 | RDO lane issue interval, 4x4 / 8x8 / 16x16 / 32x32 | 1 / 4 / 16 / 64 cycles | `make test-rdo` |
-| tpz_rmd cycles per CTU with every list at 10, depths {0,1} / {1,2} / {2,3} / {3,4} / 0 to 4 | 2,635 / 2,628 / 2,645 / 2,891 / 6,800 at most, the rough split pass included | `make test-rmd` (depth_*) |
+| tpz_rmd cycles per CTU with every list at 10, depths {0,1} / {1,2} / {2,3} / {3,4} / 0 to 4 | 2,628 / 2,618 / 2,623 / 2,890 / 6,763 at most, the same with `ROUGH_SPLIT` set and clear | `make test-rmd` (depth_*) |
 | Fetch period per CTU at 200-cycle latency, 1280x128 with packed strides and the luma base on a 4 KB boundary (chroma 64 bytes past one, Cr 128 bytes in 8-bit planar), P010 / 8-bit planar | 1,286 / 1,603 (budget 1,296 / 1,664) | `make test-fetch` (budget_p010, budget_planar8) |
 | The same over the layouts of a sweep of 3,780 runs over 14 sizes: strides on 64-byte multiples, the luma base 0 to 384 bytes past a 4 KB boundary in steps of 64, Cb 64 and Cr 128 bytes further past one; worst rows, P010 / 8-bit planar | 1,337 / 1,631 at 1280x128, 1,360 / 1,648 at most over the swept widths of an even number of CTUs (1920x128 / 4096x64), 1,405 / 1,717 at 1216x128 and 2,618 / 3,248 at 64x512. On these layouts the 8-bit budget holds for every width of an even number of CTUs, and the P010 budget where the luma base and stride are also multiples of 256 bytes and the picture is at most 1,352 wide. Other bases take longer (see Known issues) | `make perf` (layout_*, the worst rows of the sweep) |
 | Whole design at 2,600 ps, slow corner, setup only, before placement with paths from `rst_n` cut (the reset net is not buffered yet), with clock uncertainty, transition, driving cell and load, 35 of 35 blocks synthesized (cells, flops, macros, area, worst slack) | 4,142,727 cells, 229,816 flops, 522 macros, 611,601 um2, -106.3 ps; table per unit in `doc/verification.rst` | `make synth` (steps `synth-elab`, `synth-blocks`, `synth-time`) |
@@ -200,18 +200,23 @@ Targets not met:
   prediction beat, so the shortest real chains are 34, 70 and 216. They are
   to be raised with the specification, the model and the PUSH floor once
   the nominal check can be switched on.
-- tpz_rmd takes 6,800 cycles per CTU over the whole depth range at the
-  largest caps, 37 of them for the rough split pass (`make test-rmd`), which
-  the reset settings use until tpz_pre's ranges are wired in. Every two-depth
-  range is under 2,900.
-- The rough split choice lengthens the reset-range period of the noise test
+- tpz_rmd takes 6,763 cycles per CTU over the whole depth range at the
+  largest caps (`make test-rmd`), which the reset settings use until
+  tpz_pre's ranges are wired in. Every two-depth range is under 2,900.
+- The rough split choice lengthened the reset-range period of the noise test
   picture from 6,769 to 6,830 cycles on average and from 6,959 to 7,487 for
   the worst CTU (`make test-top`, cycles_target_noise_reset), and over the
   eight seeded noise pictures the largest mean from 6,899 to 7,030 and the
   worst CTU from 7,800 to 7,832 (`make perf`, cycles_target_noise_seed*).
-  The pass of tpz_rmd adds 37 cycles to the CTU time, which tpz_rmd sets in
-  that range, and the count, no longer spent on both sides of the first
-  splits, admits more work in some CTUs (2,453 mean against 2,432). The
+  These runs were made at a margin of 2 and while a pass of tpz_rmd after
+  the ranking added 37 cycles to the CTU time, which tpz_rmd sets in that
+  range, and the count, no longer spent on both sides of the first splits,
+  admitted more work in some CTUs (2,453 mean against 2,432). The choice now
+  adds no cycle to tpz_rmd (`make test-rmd`). Run outside the make targets
+  at the margin of 3, it leaves that picture's streams and the end cycle of
+  every syntax packet unchanged (6,769 mean, 6,959 worst), where the build
+  with the pass ended each packet about 37 cycles per CTU later (6,806 and
+  6,994). The periods of the make targets have not been measured again. The
   two-depth rows of the same picture and of the seeded pictures move by at
   most 2 cycles, and those of the fractal shorten by up to 1,494 cycles on
   average.
@@ -303,11 +308,13 @@ Known weaknesses:
   streams and on the rmd unit tests.
 - Six tests whose floors count CUs that win unsplit or later chroma modes
   name `rough_split=0`, so those paths are measured only without the choice.
-- The rough split choice adds 24,104 cells to tpz_rmd (408,096 at +237 ps in
+- The rough split choice adds 19,327 cells to tpz_rmd (403,319 at +185 ps in
   `make synth-unit`, against 383,992 at +293 ps), most of them the 85 rough
-  costs that tpz_rmd_narrow keeps in flops. The worst path of tpz_tree_walk
-  fell from +1,017 to +308 ps (`make synth-unit`), on a chain of buffers on
-  the fanout of its depth register.
+  costs that tpz_rmd_narrow keeps in flops. The worst path of that run goes
+  from the state of tpz_rmd_score into the rough predictor, which the choice
+  does not touch, and the choice's own worst path has +471 ps. The worst
+  path of tpz_tree_walk fell from +1,017 to +308 ps (`make synth-unit`), on
+  a chain of buffers on the fanout of its depth register.
 - The loop path loads the next 8x8 CU in z-order ahead, and a loop job of
   any other CU (the first CU of a chain, or a CU after a jump in the walk)
   waits for its original, which only chain beats of its lane can delay, by
@@ -321,7 +328,7 @@ Known weaknesses:
 - The 4x4 loop turn is asserted only on loop jobs whose original was in the
   loop path's store when the lane took them. Holding background beats while
   the store loads made the {3,4} period about 100 cycles longer.
-- tpz_rmd is 408,096 cells at +237 ps (`make synth-unit`), of which its
+- tpz_rmd is 403,319 cells at +185 ps (`make synth-unit`), of which its
   predictor took 114,339 and its SATD 111,019 before the rough split choice. Mapped flat by ABC's area
   script, as `make synth` maps a block, tpz_rmd_pred fits in 3.2 GB (141,511
   cells, `make synth-unit` with `SYNTH_HIERARCHICAL=0 ABC_AREA=1`, measured

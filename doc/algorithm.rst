@@ -340,10 +340,10 @@ Rough split choice
 When ``ROUGH_SPLIT`` is set, the rough costs of a CTU narrow the split
 decision of its CUs before the encoder starts on it. A CU that the rough search
 expects to win whole explores no split, which saves the search of its
-children. A CU whose children are expected to win keeps both sides for the
-encoder, but its reserve and the coding it gets when the guard refuses its
-full search follow its children. A CTU whose budget runs out then codes the
-rest of a detailed area by smaller CUs rather than by one large CU. Neither
+children. A CU whose children are expected to win codes its split alone,
+which saves its unsplit search, and its reserve follows its children, so a
+CTU whose budget runs out codes the rest of a detailed area by smaller CUs
+rather than by one large CU. Neither
 reference document has this step. The thesis fixes the depth range of a CTU
 in preprocessing, which the choice narrows further per CU.
 
@@ -352,10 +352,11 @@ A small PU predicts well from original neighbours and its rough cost carries
 no residual, so the children often read cheaper than the CU. On 60-degree
 stripes with a period of 8 samples, for example, the children's rough cost is
 well below the CU's at every depth, while the encoder codes the CTU as one
-64x64 CU. A CU narrowed to its split therefore keeps its unsplit hypotheses
-where they run beside its children, because there they cost the count little
-beyond the children, and loses them only where they would run after the
-children and take their full chain from the budget.
+64x64 CU. The choice therefore never narrows to its split a CU whose parent
+has no 2Nx2N hypothesis. Such a CU is the shallowest with a hypothesis on its
+path, so its unsplit hypotheses run beside its children and cost the count
+little beyond them. Below it, unsplit hypotheses run after the children and
+take their whole chain from the budget, and there the choice saves it.
 
 Let ``B`` of a searched PU be the ``Jrmd`` of its first candidate, doubled
 for 64x64 and 32x32 PUs because their SATD covers half of their 8x8 blocks.
@@ -374,19 +375,18 @@ of ``T`` over its children and ``m = SPLIT_MARGIN``, it is
 
 * narrowed to its unsplit hypothesis (it explores no split) when
   ``16 * kids > (16 + m) * own``;
-* narrowed to its split when ``16 * own > (16 + m) * kids``;
+* narrowed to its split when ``16 * own > (16 + m) * kids`` and its parent
+  has a 2Nx2N hypothesis;
 * left with both sides otherwise.
 
-A CU narrowed to its split that would run beside its children (Admission)
-is searched like one with both sides while the guard admits its full search.
-Otherwise, and inside a CU that runs beside its children, it codes its split
-alone. The rough search and ``T`` take the CUs reached and their
+The rough search and ``T`` take the CUs reached and their
 hypotheses as given under Which CUs are coded, before any narrowing. The
 choice uses only rough costs, so it is fixed for the whole CTU and does not
 depend on the guard or on any other encoder decision. 8x8 CUs are never
-narrowed. For example, with ``m = 3`` a 32x32 CU with ``own = 900`` keeps
-both sides for ``kids`` from 758 to 1,068, is narrowed to its split below 758
-and to its unsplit hypothesis above 1,068.
+narrowed. For example, with ``m = 3`` a 32x32 CU with ``own = 900`` inside a
+64x64 CU with a 2Nx2N hypothesis keeps both sides for ``kids`` from 758 to
+1,068, is narrowed to its split below 758 and to its unsplit hypothesis above
+1,068. With ``DEPTH_MIN = 1`` the same CU is never narrowed to its split.
 
 Early RDO skip
 ~~~~~~~~~~~~~~
@@ -441,8 +441,8 @@ A CU is decided in this order.
    At 8x8 the 2Nx2N hypothesis wins a tie with NxN.
 5. **Split.** The four children are decided in z-scan order, each by these
    same steps. The unsplit hypothesis wins a tie with the split. A CU narrowed
-   to its unsplit hypothesis codes that side alone, and a CU narrowed to its
-   split codes its split alone where Admission says so.
+   to its split codes its split alone, and a CU narrowed to its unsplit
+   hypothesis codes that side alone unless the guard gives it the fallback.
 
 The true MPMs follow the MPM section with the modes decided so far: outside the
 CU those are final, and inside it they are the hypothesis's own.
@@ -544,16 +544,14 @@ On entering a coded CU the walk decides in this order.
 
 1. A CU without a hypothesis (forced by ``DEPTH_MIN`` or the picture edge)
    adds nothing and walks its children.
-2. A CU narrowed to its split inside a CU that runs beside its children takes
-   its *split alone*: it codes no unsplit hypothesis, adds nothing to ``N`` or
-   ``M`` and walks its children with its split flag coded as 1, as in step 1.
-   This needs no admission, because the CU's reserve is already the sum of its
-   children's.
+2. A CU narrowed to its split takes its *split alone*: it codes no unsplit
+   hypothesis, adds nothing to ``N`` or ``M`` and walks its children with its
+   split flag coded as 1, as in step 1. This needs no admission, because the
+   CU's reserve is already the sum of its children's.
 3. Any other CU with a hypothesis tries its *full search*, costed with
    ``t = 0``, against ``GUARD_FALLBACK``. A CU narrowed to its unsplit
    hypothesis counts here as a CU that explores no split. If the full search
-   is not admitted, a CU narrowed to its split takes its split alone as in
-   step 2, and any other CU takes the fallback: it codes its 2Nx2N hypothesis
+   is not admitted, the CU takes the fallback: it codes its 2Nx2N hypothesis
    where it has one, and its NxN hypothesis otherwise, with the first
    candidate of its store entry for luma and for each PU, no transform split,
    and chroma index 4 alone. It explores no split, and ``N`` and ``M`` grow by
@@ -578,11 +576,12 @@ the other. With a depth range of two adjacent depths this is every CU that
 codes an unsplit hypothesis and explores its split, and in wider ranges the
 deeper levels run one after another in the child context.
 
-For example, over the whole depth range the 64x64 CU of an inside CTU runs
-beside its children unless it is narrowed to its unsplit hypothesis. Its full search costs at most
+For example, over the whole depth range the 64x64 CU of an inside CTU is
+never narrowed to its split, and it runs beside its children unless it is
+narrowed to its unsplit hypothesis. Its full search then costs at most
 ``max(1,064, 2,176) + 4 = 2,180`` in chain, within every ``GUARD_FALLBACK``
-that PUSH accepts, so it keeps both sides even when narrowed to its split,
-while a 32x32 or 16x16 CU narrowed to its split codes its split alone.
+that PUSH accepts, while a 32x32 or 16x16 CU narrowed to its split codes its
+split alone.
 
 Counting
 ^^^^^^^^
@@ -621,8 +620,7 @@ The statistics beat of the syntax packet carries the count at the end of the
 CTU and two flags, so the model and the block must agree on them exactly. The
 split flag is set when a CU whose full search was admitted would have tried its
 transform split but was not admitted against ``GUARD_SPLIT``, and the fallback
-flag when a CU's full search was not admitted, whether it took the fallback or
-its split alone.
+flag when a CU took the fallback.
 
 Syntax stream
 -------------
@@ -739,7 +737,7 @@ Bits    Field
 63:60   5
 59:44   the count ``max(N, ceil(M / 2))`` at the end of the CTU
 43      a transform split was not admitted
-42      the full search of a CU was not admitted
+42      a CU took the fallback
 41:0    0
 ======  ====================================================
 

@@ -154,18 +154,14 @@ Outcome PictureEncoder::decide_cu(int x, int y, int depth, const NominalCost& re
                                   : unsplit.chain + children.chain + kDecisionCycles;
     return NominalCost{chain, unsplit.beats + children.beats};
   };
-  // A CU narrowed to its split needs no admission for its children, whose reserves are its own. It keeps
-  // its unsplit hypotheses only where they would run beside its children and the guard admits them.
-  const bool narrowed_split = choice == kNarrowSplit && has_hypothesis && may_split;
-  bool split_alone = narrowed_split && beside_above;
+  // A CU narrowed to its split needs no admission for its children, whose reserves are its own
+  const bool split_alone = choice == kNarrowSplit && has_hypothesis && may_split;
   bool fallback = false;
   bool try_split = false;
   if (has_hypothesis && !split_alone) {
-    const bool refused = !admitted(full_search(false), rest, cfg_.guard_fallback);
-    guard_fallback_reached_ = guard_fallback_reached_ || refused;
-    split_alone = refused && narrowed_split;
-    fallback = refused && !split_alone;
-    const bool split_wanted = !refused && cfg_.tu_split && has_2nx2n && !has_nxn;
+    fallback = !admitted(full_search(false), rest, cfg_.guard_fallback);
+    guard_fallback_reached_ = guard_fallback_reached_ || fallback;
+    const bool split_wanted = !fallback && cfg_.tu_split && has_2nx2n && !has_nxn;
     try_split = split_wanted && admitted(full_search(true), rest, cfg_.guard_split);
     guard_split_reached_ = guard_split_reached_ || (split_wanted && !try_split);
   }

@@ -84,7 +84,7 @@ class CtuSearch {
  private:
   CuShape shape(int x, int y, int depth) const { return cu_shape(cfg_, origin_x_ + x, origin_y_ + y, depth); }
   void mark_reached(int x, int y, int depth);
-  uint64_t tree_cost(int x, int y, int depth);
+  uint64_t tree_cost(int x, int y, int depth, bool parent_2nx2n);
   void search_pu(RoughPu& pu);
   std::vector<int> candidate_list(const RoughPu& pu) const;
   int mpm_neighbour(int depth, int x, int y) const;
@@ -130,7 +130,7 @@ RoughCtu CtuSearch::run() {
       if (result_.pus[index].searched) search_pu(result_.pus[index]);
     }
   }
-  if (cfg_.rough_split) tree_cost(0, 0, 0);
+  if (cfg_.rough_split) tree_cost(0, 0, 0, false);
   return result_;
 }
 
@@ -149,8 +149,9 @@ void CtuSearch::mark_reached(int x, int y, int depth) {
 }
 
 // Rough tree cost T of a reached CU, narrowing every inside CU with both sides on the way. The value
-// returned for a CU that crosses the picture edge is never used.
-uint64_t CtuSearch::tree_cost(int x, int y, int depth) {
+// returned for a CU that crosses the picture edge is never used. Only a CU whose parent has a 2Nx2N
+// hypothesis is narrowed to its split.
+uint64_t CtuSearch::tree_cost(int x, int y, int depth, bool parent_2nx2n) {
   const CuShape cu = shape(x, y, depth);
   if (!cu.coded) return 0;
   const uint64_t own = cu.has_2nx2n ? result_.pus[pu_index(depth, x, y)].best_cost : UINT64_MAX;
@@ -164,10 +165,11 @@ uint64_t CtuSearch::tree_cost(int x, int y, int depth) {
 
   uint64_t kids = 0;
   const int half = (kCtuSize >> depth) / 2;
-  for (int k = 0; k < 4; ++k) kids += tree_cost(x + half * (k & 1), y + half * (k >> 1), depth + 1);
+  for (int k = 0; k < 4; ++k) kids += tree_cost(x + half * (k & 1), y + half * (k >> 1), depth + 1, cu.has_2nx2n);
   if (!cu.has_2nx2n) return kids;
 
-  result_.narrow[pu_index(depth, x, y)] = rough_split_choice(own, kids, cfg_.split_margin);
+  const Narrow choice = rough_split_choice(own, kids, cfg_.split_margin);
+  result_.narrow[pu_index(depth, x, y)] = choice == kNarrowSplit && !parent_2nx2n ? kNarrowNone : choice;
   return std::min(own, kids);
 }
 

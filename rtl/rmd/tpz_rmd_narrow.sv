@@ -179,9 +179,23 @@ module tpz_rmd_narrow
       + (split_margin[3] ? ScaledW'(node_low) << 3 : '0);
   assign node_loses = {node_diff, 4'd0} > node_scaled;
 
+  // Only a CU whose parent has a 2Nx2N hypothesis, whose PU is searched,
+  // is narrowed to its split
+  logic [NarrowPuW-1:0] parent_pu;
+  logic parent_searched;
+
+  assign parent_pu = node_depth == 2'd2 ? NarrowPuW'(PuBase[1]) + NarrowPuW'(node_index[3:2])
+      : NarrowPuW'(PuBase[0]);
+  assign parent_searched = node_depth != 2'd0 && searched[parent_pu];
+
   assign choice_wr_en = node_valid && rough_split;
   assign choice_wr_pu = node_pu;
-  assign choice_wr_value = !node_loses ? NarrowNone : (node_unsplit ? NarrowUnsplit : NarrowSplit);
+
+  always_comb begin
+    choice_wr_value = NarrowNone;
+    if (node_loses && node_unsplit) choice_wr_value = NarrowUnsplit;
+    else if (node_loses && parent_searched) choice_wr_value = NarrowSplit;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) up_valid <= 1'b0;

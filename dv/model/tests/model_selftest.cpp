@@ -1002,26 +1002,33 @@ void test_split_choice_bounds() {
 // Flat 16x16 squares of 300 and 800 in a checkerboard
 int checker_value(int, int x, int y) { return (x / 16 + y / 16) & 1 ? 800 : 300; }
 
-// T and the choice folded again from B of every PU, one CTU
+// T and the choice folded again from B of every PU, one CTU. A CU whose parent has no 2Nx2N hypothesis is
+// held back from its split, and each such case is counted by its reason: the 64x64 CU, a parent across the
+// picture edge, or a parent above DEPTH_MIN.
 struct TreeFold {
   const PicConfig& cfg;
   const RoughCtu& ctu;
   std::array<Narrow, kPuIndexBase[3]> narrow{};
+  int held_top = 0;
+  int held_edge = 0;
+  int held_range = 0;
 
-  uint64_t tree(int x, int y, int depth) {
+  uint64_t tree(int x, int y, int depth, bool parent_inside, bool parent_whole) {
     const int size = 64 >> depth;
     const int left = 64 * ctu.ctu_x + x;
     const int top = 64 * ctu.ctu_y + y;
     if (left >= int(cfg.width) || top >= int(cfg.height)) return 0;
     const bool inside = left + size <= int(cfg.width) && top + size <= int(cfg.height);
     const bool split = !inside || (depth < 3 && (depth < cfg.depth_min || depth < cfg.depth_max));
+    const bool whole = depth >= cfg.depth_min;
     uint64_t kids = 0;
     if (split) {
-      for (int k = 0; k < 4; ++k) kids += tree(x + size / 2 * (k & 1), y + size / 2 * (k >> 1), depth + 1);
+      for (int k = 0; k < 4; ++k) {
+        kids += tree(x + size / 2 * (k & 1), y + size / 2 * (k >> 1), depth + 1, inside, inside && whole);
+      }
     }
     if (!inside) return 0;
 
-    const bool whole = depth >= cfg.depth_min;
     const uint64_t own = whole ? ctu.pus[pu_index(depth, x, y)].best_cost : 0;
     if (depth == 3 && cfg.depth_max == 4) {
       uint64_t parts = 0;
@@ -1034,12 +1041,19 @@ struct TreeFold {
     const uint64_t margin = 16 + uint64_t(cfg.split_margin);
     Narrow& side = narrow[pu_index(depth, x, y)];
     side = 16 * kids > margin * own ? kNarrowUnsplit : 16 * own > margin * kids ? kNarrowSplit : kNarrowNone;
+    if (side == kNarrowSplit && !parent_whole) {
+      side = kNarrowNone;
+      held_top += depth == 0;
+      held_edge += depth > 0 && !parent_inside;
+      held_range += depth > 0 && parent_inside;
+    }
     return std::min(own, kids);
   }
 };
 
 // Every depth range and three margins on content with picture edges, against the fold above. The choice
-// changes no rough list, and with ROUGH_SPLIT clear no CU is narrowed.
+// changes no rough list, and with ROUGH_SPLIT clear no CU is narrowed. The pictures hold CUs kept from their
+// split for each reason, so the model must apply the rule where the fold does.
 void test_split_choice_fold() {
   const Tables tables = Tables::defaults();
   const SampleValue pictures[] = {pattern_values(kNoise, 5), pattern_values(kGradient, 0), checker_value};
@@ -1047,6 +1061,9 @@ void test_split_choice_fold() {
   bool fold_ok = true;
   bool off_ok = true;
   bool both_sides_seen[3] = {false, false, false};
+  int held_top = 0;
+  int held_edge = 0;
+  int held_range = 0;
   for (const SampleValue& value : pictures) {
     for (int depth_min = 0; depth_min <= 4; ++depth_min) {
       for (int depth_max = depth_min; depth_max <= 4; ++depth_max) {
@@ -1068,8 +1085,11 @@ void test_split_choice_fold() {
               costs_ok = costs_ok && pu.best_cost == expected;
             }
             TreeFold fold{cfg, ctu};
-            fold.tree(0, 0, 0);
+            fold.tree(0, 0, 0, false, false);
             fold_ok = fold_ok && fold.narrow == ctu.narrow;
+            held_top += fold.held_top;
+            held_edge += fold.held_edge;
+            held_range += fold.held_range;
             for (Narrow side : ctu.narrow) both_sides_seen[side] = true;
             for (Narrow side : plain[index].narrow) off_ok = off_ok && side == kNarrowNone;
             for (int pu = 0; pu < kNumPus; ++pu) off_ok = off_ok && plain[index].pus[pu].modes == ctu.pus[pu].modes;
@@ -1082,6 +1102,8 @@ void test_split_choice_fold() {
   check(fold_ok, "narrowing follows the rough tree costs");
   check(both_sides_seen[kNarrowNone] && both_sides_seen[kNarrowUnsplit] && both_sides_seen[kNarrowSplit],
         "every choice occurs in the fold test");
+  check(held_top > 0 && held_edge > 0 && held_range > 0,
+        "the fold test holds back the split of a 64x64 CU, of a CU below the edge and of one below DEPTH_MIN");
   check(off_ok, "ROUGH_SPLIT clear narrows nothing and leaves the lists alone");
 }
 
@@ -1130,200 +1152,6 @@ uint64_t packet_digest(const std::vector<CtuPackets>& ctus) {
   return hash;
 }
 
-// Checkerboard CTU in {1,3} with both limits at the same value, its rough split choice and its walk
-struct CheckerWalk {
-  Encoded encoded;
-  RoughCtu rough;
-};
-
-CheckerWalk checker_walk(uint32_t limit, bool rough_split) {
-  PicConfig cfg{};
-  cfg.qp = 30;
-  cfg.depth_min = 1;
-  cfg.depth_max = 3;
-  cfg.guard_split = limit;
-  cfg.guard_fallback = limit;
-  cfg.rough_split = rough_split;
-  CheckerWalk walk;
-  walk.encoded = encode_and_decode(cfg, {64, 64, false, true}, checker_value);
-  walk.rough = rough_search_picture(cfg, Tables::defaults(), walk.encoded.memory.expected[kLuma])[0];
-  return walk;
-}
-
-bool split_alone_at(const CtuPackets& ctu, int first, int last) {
-  std::array<bool, kPuIndexBase[3]> expected{};
-  for (int index = first; index <= last; ++index) expected[size_t(index)] = true;
-  return ctu.split_alone == expected;
-}
-
-// One 8x8 CU record for every 8x8 CU of the CTU: each opens the splits above it that start at its position,
-// every CU was admitted, and the first split_tries tried the transform split
-bool eight_by_eight_records(const CtuPackets& ctu, int split_tries) {
-  const PacketRecords records = parse_records(ctu.syn);
-  if (records.cus.size() != 64 || ctu.paths.size() != 64) return false;
-  for (int k = 0; k < 64; ++k) {
-    const int x = 32 * ((k >> 4) & 1) + 16 * ((k >> 2) & 1) + 8 * (k & 1);
-    const int y = 32 * (k >> 5) + 16 * ((k >> 3) & 1) + 8 * ((k >> 1) & 1);
-    const size_t opened = k == 0 ? 3 : k % 16 == 0 ? 2 : k % 4 == 0 ? 1 : 0;
-    const CuRecord& cu = records.cus[size_t(k)];
-    const CuPath& path = ctu.paths[size_t(k)];
-    if (cu.log2_size != 3 || 8 * cu.x8 != x || 8 * cu.y8 != y || cu.split_flags != std::vector<bool>(opened, true) ||
-        !path.full_search || path.tu_split_tried != (k < split_tries) || path.split_explored || !path.has_2nx2n) {
-      return false;
-    }
-  }
-  return true;
-}
-
-// The checkerboard in {1,3} narrows every 32x32 and 16x16 CU to its split, so the reserves follow the 8x8
-// CUs at 34 and 6: 136 and 24 for a 16x16 CU, 544 and 96 for a 32x32 CU and 2176 and 384 for the CTU, whose
-// 64x64 CU has no hypothesis. The beats never bind here.
-//
-// Every 32x32 CU would run beside its children, so it tries its full search at max(338, 544) + 4 = 548 in
-// chain, against a rest of 544 for each 32x32 CU after it. Inside it the 16x16 CUs take their split alone
-// and add nothing, and 8x8 CU i is admitted with the transform split while
-// N + 48 + 4 + 34 * (15 - i) + rest <= 2600, and otherwise without it at N + 34 + 4 + 34 * (15 - i) + rest.
-// 32x32 CU 0 is admitted at 548 + 1632 = 2180. Its 8x8 CUs all take the transform split (at most
-// 2194 + 14 * 15 = 2404), and it ends at max(16 * 48, 338) + 4 = 772. CU 1 is admitted at
-// 772 + 548 + 1088 = 2408, its 8x8 CUs 0 to 12 take the transform split at 2422 + 14 * i and the last three
-// code without it at 2590, and it ends at 772 + 13 * 48 + 3 * 34 + 4 = 1502. CU 2 is admitted at
-// 1502 + 548 + 544 = 2594, its 8x8 CUs are refused the transform split at 2608 and fit without it at
-// 2594, and it ends at 1502 + 544 + 4 = 2050. CU 3 is admitted at 2050 + 548 = 2598, and its 8x8 CUs fit
-// at 2598 without the transform split (2612 with it). The CTU ends at 2050 + 544 + 4 = 2598 and
-// 4 * 640 + 29 * 32 + 35 * 28 = 4468, and no full search was refused. Without the choice the structure is
-// that of the mid-grey case of range {1,3}, which ends at 2594 and 3856.
-void test_split_choice_walk() {
-  const CheckerWalk off = checker_walk(2600, false);
-  check(off.encoded.ctus[0].chain_count == 2594 && off.encoded.ctus[0].beat_count == 3856 &&
-            off.encoded.ctus[0].guard_split_reached && off.encoded.ctus[0].guard_fallback_reached,
-        "checkerboard in {1,3} without the choice counts as mid-grey");
-
-  const CheckerWalk walk = checker_walk(2600, true);
-  const CtuPackets& ctu = walk.encoded.ctus[0];
-  bool all_split = walk.rough.narrow[0] == kNarrowNone;
-  for (int index = 1; index < kPuIndexBase[3]; ++index) {
-    all_split = all_split && walk.rough.narrow[index] == kNarrowSplit;
-  }
-  check(all_split, "checkerboard in {1,3}: 32x32 and 16x16 CUs narrowed to the split");
-  check(split_alone_at(ctu, kPuIndexBase[2], kPuIndexBase[3] - 1),
-        "checkerboard in {1,3}: the 16x16 CUs take their split alone and the 32x32 CUs keep both sides");
-  check(ctu.chain_count == 2598 && ctu.beat_count == 4468 && ctu.nominal_count == 2598 && ctu.guard_split_reached &&
-            !ctu.guard_fallback_reached,
-        "checkerboard in {1,3} ends at 2598 and 4468");
-  check(eight_by_eight_records(ctu, 29),
-        "checkerboard in {1,3}: 8x8 CU records, the first 29 with the transform split");
-  check(walk.encoded.decoded, "decode path, checkerboard in {1,3}");
-}
-
-// A CU narrowed to its split inside a CU that runs beside its children takes its split alone without an
-// admission, so it adds nothing and sets no flag. Had the 16x16 CUs of the last 32x32 CU above tried their
-// full search, which would not run beside their children, at 70 + 136 + 4 = 210, the first would have been
-// refused at 2050 + 210 + 4 + 3 * 136 = 2672. Without limits each 32x32 CU records P = N + 338, its 8x8 CUs
-// add 16 * 48 and it ends 772 after it started, so the CTU ends at 4 * 772 = 3088 and
-// 4 * (640 + 16 * 32) = 4608. With ROUGH_SPLIT clear the 16x16 CUs keep their unsplit side, and the same CTU
-// ends at 4 * (max(338, 4 * 324) + 4) = 5200 and 4 * (640 + 4 * 320) = 7680.
-void test_split_alone_at_once() {
-  for (uint32_t limit : {2600u, 65535u}) {
-    const CtuPackets ctu = checker_walk(limit, true).encoded.ctus[0];
-    check(split_alone_at(ctu, kPuIndexBase[2], kPuIndexBase[3] - 1) && !ctu.guard_fallback_reached,
-          "16x16 CUs inside 32x32 CUs running beside them take their split alone without the fallback flag, limits " +
-              std::to_string(limit));
-  }
-
-  const CheckerWalk walk = checker_walk(65535, true);
-  const CtuPackets& ctu = walk.encoded.ctus[0];
-  check(ctu.chain_count == 3088 && ctu.beat_count == 4608 && ctu.nominal_count == 3088 && !ctu.guard_split_reached,
-        "checkerboard in {1,3} without limits ends at 3088 and 4608");
-  check(eight_by_eight_records(ctu, 64) && walk.encoded.decoded,
-        "checkerboard in {1,3} without limits: 8x8 CU records with the transform split");
-
-  const CtuPackets off = checker_walk(65535, false).encoded.ctus[0];
-  check(off.chain_count == 5200 && off.beat_count == 7680 && !off.guard_split_reached && !off.guard_fallback_reached,
-        "checkerboard in {1,3} without limits or the choice ends at 5200 and 7680");
-}
-
-// The specification's stripes, 60 degrees with a period of 8 samples and 200 around mid-grey in 10-bit luma,
-// at QP 27 and the reset settings. Every CU of depth 0 to 2 is narrowed to its split, so the reserve is
-// 64 * 34 = 2176 in chain and 64 * 6 = 384 in beats. The 64x64 CU runs beside its children and is admitted
-// at max(1064, 2176) + 4 = 2180, with the transform split at the same chain and 2304 + 384 = 2688 beats, so
-// it keeps both sides and records P = 1288. Its 32x32 and 16x16 CUs take their split alone. 8x8 CU i costs
-// 48 and 54 with both hypotheses and is admitted while 48 * i + 48 + 4 + 34 * (63 - i) <= 2600, which
-// holds up to i = 29. CUs 30 to 63 take the fallback at 2614, so the children end at
-// 30 * 48 + 34 * 34 = 2596 and the CTU at max(2596, 1288) + 4 = 2600 and 2304 + 30 * 54 + 34 * 6 = 4128.
-// The 64x64 CU then wins against its split, as the specification says.
-void test_split_kept_beside() {
-  PicConfig cfg{};
-  cfg.qp = 27;
-  const SampleValue stripes = [](int component, int x, int y) {
-    if (component != kLuma) return 512;
-    return int(std::lround(512 + 200 * std::sin(2 * M_PI * (x * 0.5 + y * std::sqrt(3.0) / 2) / 8)));
-  };
-  const Encoded encoded = encode_and_decode(cfg, {64, 64, false, true}, stripes);
-  const RoughCtu rough = rough_search_picture(cfg, Tables::defaults(), encoded.memory.expected[kLuma])[0];
-  const CtuPackets& ctu = encoded.ctus[0];
-  bool all_split = true;
-  for (Narrow side : rough.narrow) all_split = all_split && side == kNarrowSplit;
-  check(all_split, "stripes: every CU of depth 0 to 2 narrowed to the split");
-  check(split_alone_at(ctu, 1, kPuIndexBase[3] - 1), "stripes: the 32x32 and 16x16 CUs take their split alone");
-  check(ctu.chain_count == 2600 && ctu.beat_count == 4128 && ctu.nominal_count == 2600 && !ctu.guard_split_reached &&
-            ctu.guard_fallback_reached,
-        "stripes end at 2600 and 4128");
-
-  const PacketRecords records = parse_records(ctu.syn);
-  check(records.cus.size() == 1 && records.cus[0].log2_size == 6 && ctu.paths[0].full_search &&
-            ctu.paths[0].split_explored && ctu.paths[0].tu_split_tried && encoded.decoded,
-        "a 64x64 CU narrowed to its split and admitted searches both sides and wins");
-}
-
-// A CU narrowed to its split that would run beside its children and is refused takes its split alone and
-// sets the fallback flag. At both limits 2188 the checkerboard's 8x8 CUs never take the transform split,
-// which would come to 2194, 2198, 2202 and 2202 in the four 32x32 CUs, so the 8x8 CUs of each 32x32 CU add
-// 16 * 34 = 544. 32x32 CUs 0 to 2 are admitted at 548 + 1632 = 2180, 548 + 548 + 1088 = 2184 and
-// 1096 + 548 + 544 = 2188, each ends 548 after it started, and their 16x16 CUs take their split alone at
-// once. CU 3 is refused at 1644 + 548 = 2192. Its 16x16 CUs are then inside no CU that runs beside its
-// children, so 16x16 CU j tries its own full search beside its 8x8 CUs at
-// 1644 + 136 * j + 140 + 136 * (3 - j) = 2192 and takes its split alone as well. The CTU ends at
-// 1644 + 544 = 2188 and 3 * 640 + 64 * 28 = 3712.
-void test_split_alone_refused() {
-  const CheckerWalk walk = checker_walk(2188, true);
-  const CtuPackets& ctu = walk.encoded.ctus[0];
-  check(split_alone_at(ctu, 4, kPuIndexBase[3] - 1) && ctu.guard_fallback_reached,
-        "a refused 32x32 CU narrowed to its split takes its split alone and sets the fallback flag");
-  check(ctu.chain_count == 2188 && ctu.beat_count == 3712 && ctu.nominal_count == 2188 && ctu.guard_split_reached,
-        "checkerboard at limits 2188 ends at 2188 and 3712");
-  check(eight_by_eight_records(ctu, 0) && walk.encoded.decoded, "checkerboard at limits 2188: 8x8 CU records");
-}
-
-// At the lowest GUARD_FALLBACK, 2184 with the split limit the same, the checkerboard's CTU reserve of
-// 64 * 34 = 2176 leaves 8. 32x32 CU 0 is admitted at 548 + 3 * 544 = 2180, its 16x16 CUs take their split
-// alone at once, and its 8x8 CUs are admitted without the transform split at N + 34 + rest = 2180 (2194 with
-// it). CU 0 ends at max(16 * 34, 338) + 4 = 548. 32x32 CU 1 is admitted at 548 + 548 + 2 * 544 = 2184, its
-// 8x8 CUs at 2184 (2198 with the transform split), and it ends at 1096. CU 2 is refused at
-// 1096 + 548 + 544 = 2188, because its rest holds CU 3 at the sum of its children's reserves. At CU 3's
-// own fallback of 216 it would have been admitted at 1860. CUs 2 and 3 take their split alone, and so do
-// their 16x16 CUs, each refused at 2188 beside its children, while their 8x8 CUs fit at 2184. The CTU ends
-// at 1096 + 32 * 34 = 2184, exactly GUARD_FALLBACK, and 2 * 640 + 64 * 28 = 3072.
-void test_split_choice_floor() {
-  const CheckerWalk walk = checker_walk(2184, true);
-  const CtuPackets& ctu = walk.encoded.ctus[0];
-  check(split_alone_at(ctu, 3, kPuIndexBase[3] - 1),
-        "the rest of a later 32x32 CU holds the children's reserves of the CUs narrowed to the split");
-  check(ctu.chain_count == 2184 && ctu.beat_count == 3072 && ctu.nominal_count == 2184 && ctu.guard_split_reached &&
-            ctu.guard_fallback_reached,
-        "checkerboard at the lowest GUARD_FALLBACK ends at 2184 and 3072");
-  check(eight_by_eight_records(ctu, 0) && walk.encoded.decoded,
-        "checkerboard at the lowest GUARD_FALLBACK: 8x8 CU records");
-
-  // Every limit up to the full search of the whole CTU without the choice
-  bool within = true;
-  for (uint32_t limit = 2184; limit <= 5200; limit += 104) {
-    const CheckerWalk other = checker_walk(limit, true);
-    const CtuPackets& end = other.encoded.ctus[0];
-    within = within && end.chain_count <= limit && (end.beat_count + 1) / 2 <= limit && other.encoded.decoded;
-  }
-  check(within, "a CTU narrowed to the split ends within GUARD_FALLBACK from 2184 to 5200");
-}
-
 // Depth and top-left corner in the CTU of the CU whose 2Nx2N PU has this index, for depths 0 to 2
 struct CuPlace {
   int depth;
@@ -1344,85 +1172,316 @@ CuPlace cu_place(int index) {
   return place;
 }
 
-// Coded CUs against the choice. A reached CU narrowed to its unsplit hypothesis is one CU record, coded by
-// its full search or its fallback. One narrowed to its split is never coded by the fallback. Inside a CU
-// that codes its unsplit side and explores its split, and so runs beside its children or lies inside one
-// that does, it takes its split alone. Elsewhere it does so only when refused, with the fallback flag set,
-// and otherwise keeps both sides, its own record, if any, showing the split explored. We find those
-// enclosing CUs from the records: a record that searched both sides, or a CU in the coded tree without a
-// record of its own that has a 2Nx2N hypothesis and did not take its split alone. A CU inside a larger
-// record that explored no split was never walked. One inside a larger record that did may lie below a
-// CU that was never walked, so it is checked only against its choice and the flag, and not counted.
+// Checkerboard CTU in {1,3} with both limits at the same value, its rough split choice and its walk
+struct CheckerWalk {
+  Encoded encoded;
+  RoughCtu rough;
+};
+
+CheckerWalk checker_walk(uint32_t limit, bool rough_split, const SampleValue& value = checker_value) {
+  PicConfig cfg{};
+  cfg.qp = 30;
+  cfg.depth_min = 1;
+  cfg.depth_max = 3;
+  cfg.guard_split = limit;
+  cfg.guard_fallback = limit;
+  cfg.rough_split = rough_split;
+  CheckerWalk walk;
+  walk.encoded = encode_and_decode(cfg, {64, 64, false, true}, value);
+  walk.rough = rough_search_picture(cfg, Tables::defaults(), walk.encoded.memory.expected[kLuma])[0];
+  return walk;
+}
+
+bool split_alone_at(const CtuPackets& ctu, int first, int last) {
+  std::array<bool, kPuIndexBase[3]> expected{};
+  for (int index = first; index <= last; ++index) expected[size_t(index)] = true;
+  return ctu.split_alone == expected;
+}
+
+// The first count CU records are the first count 8x8 CUs of the CTU: each opens the splits above it that
+// start at its position, every one was admitted, and the first split_tries tried the transform split
+bool eight_by_eight_records(const CtuPackets& ctu, int count, int split_tries) {
+  const PacketRecords records = parse_records(ctu.syn);
+  if (int(records.cus.size()) < count || ctu.paths.size() != records.cus.size()) return false;
+  for (int k = 0; k < count; ++k) {
+    const int x = 32 * ((k >> 4) & 1) + 16 * ((k >> 2) & 1) + 8 * (k & 1);
+    const int y = 32 * (k >> 5) + 16 * ((k >> 3) & 1) + 8 * ((k >> 1) & 1);
+    const size_t opened = k == 0 ? 3 : k % 16 == 0 ? 2 : k % 4 == 0 ? 1 : 0;
+    const CuRecord& cu = records.cus[size_t(k)];
+    const CuPath& path = ctu.paths[size_t(k)];
+    if (cu.log2_size != 3 || 8 * cu.x8 != x || 8 * cu.y8 != y || cu.split_flags != std::vector<bool>(opened, true) ||
+        !path.full_search || path.tu_split_tried != (k < split_tries) || path.split_explored || !path.has_2nx2n) {
+      return false;
+    }
+  }
+  return true;
+}
+
+// Record index of the CTU is the 32x32 CU at (x, y), coded by its fallback with its split flag 0
+bool fallback_record(const CtuPackets& ctu, size_t index, int x, int y) {
+  const PacketRecords records = parse_records(ctu.syn);
+  if (index >= records.cus.size() || ctu.paths.size() != records.cus.size()) return false;
+  const CuRecord& cu = records.cus[index];
+  const CuPath& path = ctu.paths[index];
+  return cu.log2_size == 5 && 8 * cu.x8 == x && 8 * cu.y8 == y && cu.split_flags == std::vector<bool>{false} &&
+         !cu.part_nxn && cu.chroma_index == 4 && !path.full_search && !path.split_explored && !path.tu_split_tried;
+}
+
+// Rough tree cost of an inside CU of depth 1 to 3 whose CUs all have a 2Nx2N hypothesis, with or without
+// NxN hypotheses at 8x8
+uint64_t rough_tree(const RoughCtu& rough, int x, int y, int depth, bool nxn) {
+  const int half = 32 >> depth;
+  const int parts = depth == 3 ? 4 : half;
+  uint64_t kids = depth == 3 && !nxn ? UINT64_MAX : 0;
+  for (int k = 0; k < 4 && kids != UINT64_MAX; ++k) {
+    const int child_x = x + parts * (k & 1);
+    const int child_y = y + parts * (k >> 1);
+    kids += depth == 3 ? rough.pus[pu_index(4, child_x, child_y)].best_cost
+                       : rough_tree(rough, child_x, child_y, depth + 1, nxn);
+  }
+  return std::min(rough.pus[pu_index(depth, x, y)].best_cost, kids);
+}
+
+// The checkerboard in {1,3} has no 64x64 hypothesis, so its 32x32 CUs are never narrowed to their split
+// although their children read far cheaper. Its 16x16 CUs are narrowed to their split. The reserves are
+// 34 and 6 for an 8x8 CU, 136 and 24 for a 16x16 CU, and 216 and 96 for a 32x32 CU, whose own fallback it
+// is. The beats never bind here.
+//
+// Each 32x32 CU runs beside its children and tries its full search at max(282, 4 * 136) + 4 = 548 in chain,
+// the same with the transform split (338), against a rest of 216 for each 32x32 CU after it. Its 16x16 CUs
+// take their split alone and add nothing, and its 8x8 CU i tries the transform split at
+// N + 48 + rest + 4 + 34 * (15 - i). 32x32 CU 0 is admitted at 548 + 648 = 1196, its 8x8 CUs all take the
+// transform split (at most 1420), and it ends at max(16 * 48, 338) + 4 = 772. CU 1 is admitted at
+// 772 + 548 + 432 = 1752, its 8x8 CUs take the transform split at 1766 + 14 * i, and it ends at 1544. CU 2
+// is admitted at 1544 + 548 + 216 = 2308, its 8x8 CUs take the transform split at 2322 + 14 * i, and it
+// ends at 2316. CU 3 is refused at 2316 + 548 = 2864 and takes the fallback at 216 and 96. The CTU ends at
+// 2316 + 216 = 2532 and 3 * (640 + 16 * 32) + 96 = 3552 with the fallback flag set. Without the choice the
+// structure is that of the mid-grey case of range {1,3}, which ends at 2594 and 3856.
+void test_split_choice_walk() {
+  const CheckerWalk off = checker_walk(2600, false);
+  check(off.encoded.ctus[0].chain_count == 2594 && off.encoded.ctus[0].beat_count == 3856 &&
+            off.encoded.ctus[0].guard_split_reached && off.encoded.ctus[0].guard_fallback_reached,
+        "checkerboard in {1,3} without the choice counts as mid-grey");
+
+  const CheckerWalk walk = checker_walk(2600, true);
+  const CtuPackets& ctu = walk.encoded.ctus[0];
+  bool held = walk.rough.narrow[0] == kNarrowNone;
+  for (int index = 1; index < kPuIndexBase[2]; ++index) {
+    const CuPlace cu = cu_place(index);
+    uint64_t kids = 0;
+    for (int k = 0; k < 4; ++k) kids += rough_tree(walk.rough, cu.x + 16 * (k & 1), cu.y + 16 * (k >> 1), 2, false);
+    held = held && walk.rough.narrow[index] == kNarrowNone &&
+           rough_split_choice(walk.rough.pus[index].best_cost, kids, 3) == kNarrowSplit;
+  }
+  bool split = true;
+  for (int index = kPuIndexBase[2]; index < kPuIndexBase[3]; ++index) {
+    split = split && walk.rough.narrow[index] == kNarrowSplit;
+  }
+  check(held, "checkerboard in {1,3}: 32x32 CUs below no 2Nx2N hypothesis never narrowed to the split");
+  check(split, "checkerboard in {1,3}: 16x16 CUs narrowed to the split");
+  check(split_alone_at(ctu, kPuIndexBase[2], kPuIndexBase[2] + 11),
+        "checkerboard in {1,3}: the 16x16 CUs of the first three 32x32 CUs take their split alone");
+  check(ctu.chain_count == 2532 && ctu.beat_count == 3552 && ctu.nominal_count == 2532 && !ctu.guard_split_reached &&
+            ctu.guard_fallback_reached,
+        "checkerboard in {1,3} ends at 2532 and 3552");
+  check(eight_by_eight_records(ctu, 48, 48) && fallback_record(ctu, 48, 32, 32) &&
+            parse_records(ctu.syn).cus.size() == 49,
+        "checkerboard in {1,3}: 48 8x8 CU records with the transform split, then the last 32x32 CU's fallback");
+  check(walk.encoded.decoded, "decode path, checkerboard in {1,3}");
+}
+
+// A CU narrowed to its split takes its split alone without an admission, so it adds nothing and sets no
+// flag. At both limits 2900 the checkerboard's walk follows the one above up to 32x32 CU 3, which is now
+// admitted at 2864 and records P = 2316 + 338 = 2654. Its 8x8 CUs 0 and 1 take the transform split at
+// 2878 and 2892, and the others are refused it at 2906 and fit without it at 2892. The CTU ends at
+// 2316 + 2 * 48 + 14 * 34 + 4 = 2892 and 4 * 640 + 50 * 32 + 14 * 28 = 4552, with the split flag alone.
+// Had the 16x16 CUs of CU 3 tried their full search, which would not run beside their children, at
+// 70 + 136 + 4 = 210, the first would have been refused at 2316 + 210 + 4 + 3 * 136 = 2938. Without limits
+// each 32x32 CU records P = N + 338, its 8x8 CUs add 16 * 48 and it ends 772 after it started, so the CTU
+// ends at 4 * 772 = 3088 and 4 * (640 + 16 * 32) = 4608. With ROUGH_SPLIT clear the 16x16 CUs keep their
+// unsplit side, and the same CTU ends at 4 * (max(338, 4 * 324) + 4) = 5200 and 4 * (640 + 4 * 320) = 7680.
+void test_split_alone_at_once() {
+  const CheckerWalk near = checker_walk(2900, true);
+  const CtuPackets& tight = near.encoded.ctus[0];
+  check(split_alone_at(tight, kPuIndexBase[2], kPuIndexBase[3] - 1) && !tight.guard_fallback_reached,
+        "16x16 CUs narrowed to the split take it alone where their full search would be refused");
+  check(tight.chain_count == 2892 && tight.beat_count == 4552 && tight.nominal_count == 2892 &&
+            tight.guard_split_reached,
+        "checkerboard in {1,3} at limits 2900 ends at 2892 and 4552");
+  check(eight_by_eight_records(tight, 64, 50) && near.encoded.decoded,
+        "checkerboard in {1,3} at limits 2900: 8x8 CU records, the first 50 with the transform split");
+
+  const CheckerWalk walk = checker_walk(65535, true);
+  const CtuPackets& ctu = walk.encoded.ctus[0];
+  check(split_alone_at(ctu, kPuIndexBase[2], kPuIndexBase[3] - 1) && !ctu.guard_fallback_reached,
+        "16x16 CUs narrowed to the split take it alone without limits");
+  check(ctu.chain_count == 3088 && ctu.beat_count == 4608 && ctu.nominal_count == 3088 && !ctu.guard_split_reached,
+        "checkerboard in {1,3} without limits ends at 3088 and 4608");
+  check(eight_by_eight_records(ctu, 64, 64) && walk.encoded.decoded,
+        "checkerboard in {1,3} without limits: 8x8 CU records with the transform split");
+
+  const CtuPackets off = checker_walk(65535, false).encoded.ctus[0];
+  check(off.chain_count == 5200 && off.beat_count == 7680 && !off.guard_split_reached && !off.guard_fallback_reached,
+        "checkerboard in {1,3} without limits or the choice ends at 5200 and 7680");
+}
+
+// The specification's stripes, 60 degrees with a period of 8 samples and 200 around mid-grey in 10-bit luma,
+// at QP 27 and the reset settings. The children's rough cost is below the 64x64 CU's own, which has no
+// parent and so is never narrowed to its split, and every 32x32 and 16x16 CU is narrowed to its split. The
+// reserve is 64 * 34 = 2176 in chain and 64 * 6 = 384 in beats. The 64x64 CU runs beside its children and
+// is admitted at max(1064, 2176) + 4 = 2180, with the transform split at the same chain and
+// 2304 + 384 = 2688 beats, and records P = 1288. Its 32x32 and 16x16 CUs take their split alone. 8x8 CU i
+// costs 48 and 54 with both hypotheses and is admitted while 48 * i + 48 + 4 + 34 * (63 - i) <= 2600, which
+// holds up to i = 29. CUs 30 to 63 take the fallback at 2614, so the children end at
+// 30 * 48 + 34 * 34 = 2596 and the CTU at max(2596, 1288) + 4 = 2600 and 2304 + 30 * 54 + 34 * 6 = 4128.
+// The 64x64 CU then wins against its split, as the specification says.
+void test_split_kept_beside() {
+  PicConfig cfg{};
+  cfg.qp = 27;
+  const SampleValue stripes = [](int component, int x, int y) {
+    if (component != kLuma) return 512;
+    return int(std::lround(512 + 200 * std::sin(2 * M_PI * (x * 0.5 + y * std::sqrt(3.0) / 2) / 8)));
+  };
+  const Encoded encoded = encode_and_decode(cfg, {64, 64, false, true}, stripes);
+  const RoughCtu rough = rough_search_picture(cfg, Tables::defaults(), encoded.memory.expected[kLuma])[0];
+  const CtuPackets& ctu = encoded.ctus[0];
+  uint64_t kids = 0;
+  for (int index = 1; index < kPuIndexBase[2]; ++index) {
+    const CuPlace cu = cu_place(index);
+    kids += rough_tree(rough, cu.x, cu.y, 1, true);
+  }
+  bool all_split = rough.narrow[0] == kNarrowNone && rough_split_choice(rough.pus[0].best_cost, kids, 3) == kNarrowSplit;
+  for (int index = 1; index < kPuIndexBase[3]; ++index) all_split = all_split && rough.narrow[index] == kNarrowSplit;
+  check(all_split, "stripes: the 64x64 CU kept from its split, every CU of depth 1 and 2 narrowed to it");
+  check(split_alone_at(ctu, 1, kPuIndexBase[3] - 1), "stripes: the 32x32 and 16x16 CUs take their split alone");
+  check(ctu.chain_count == 2600 && ctu.beat_count == 4128 && ctu.nominal_count == 2600 && !ctu.guard_split_reached &&
+            ctu.guard_fallback_reached,
+        "stripes end at 2600 and 4128");
+
+  const PacketRecords records = parse_records(ctu.syn);
+  check(records.cus.size() == 1 && records.cus[0].log2_size == 6 && ctu.paths[0].full_search &&
+            ctu.paths[0].split_explored && ctu.paths[0].tu_split_tried && encoded.decoded,
+        "the 64x64 CU searches both sides and wins");
+}
+
+// The last 32x32 CU of a 64x64 checkerboard continues the squares above it as two columns, so vertical
+// prediction fits it whole and the choice narrows it to its unsplit side
+int checker_columns(int component, int x, int y) {
+  const int half = component == kLuma ? 32 : 16;
+  if (x < half || y < half) return checker_value(component, x, y);
+  return x < half + half / 2 ? 800 : 300;
+}
+
+// A refused CU takes the fallback whatever its choice. At both limits 2340 the checkerboard's walk follows
+// test_split_choice_walk up to 32x32 CU 2, admitted at 2308. Its 8x8 CUs 0 and 1 take the transform split at
+// 2322 and 2336, and the others are refused it at 2350 and fit without it at 2336, so CU 2 ends at
+// 1544 + 2 * 48 + 14 * 34 + 4 = 2120. CU 3, with both sides, is refused at 2120 + 548 = 2668 and takes the
+// fallback. The CTU ends at 2336 and 3 * 640 + 34 * 32 + 14 * 28 + 96 = 3496 with both flags. With the
+// last 32x32 CU in columns it is narrowed to its unsplit side. Its reserve is the same fallback, so the walk
+// before it is the same, and it is refused at 2120 + 282 = 2402 and ends the CTU at the same counts.
+void test_refused_fallback() {
+  const SampleValue pictures[] = {checker_value, checker_columns};
+  const Narrow sides[] = {kNarrowNone, kNarrowUnsplit};
+  for (int picture = 0; picture < 2; ++picture) {
+    const CheckerWalk walk = checker_walk(2340, true, pictures[picture]);
+    const CtuPackets& ctu = walk.encoded.ctus[0];
+    const std::string name = picture == 0 ? "both sides" : "narrowed to its unsplit side";
+    check(walk.rough.narrow[4] == sides[picture] && split_alone_at(ctu, kPuIndexBase[2], kPuIndexBase[2] + 11),
+          "limits 2340, last 32x32 CU " + name + ": choice and split alone");
+    check(ctu.chain_count == 2336 && ctu.beat_count == 3496 && ctu.nominal_count == 2336 && ctu.guard_split_reached &&
+              ctu.guard_fallback_reached,
+          "limits 2340, last 32x32 CU " + name + ": ends at 2336 and 3496");
+    check(eight_by_eight_records(ctu, 48, 34) && fallback_record(ctu, 48, 32, 32) &&
+              parse_records(ctu.syn).cus.size() == 49 && walk.encoded.decoded,
+          "limits 2340, last 32x32 CU " + name + ": coded by its fallback");
+  }
+}
+
+// At the lowest GUARD_FALLBACK, 2184 with the split limit the same, 32x32 CUs 0 and 1 are admitted as in
+// test_split_choice_walk, with every 8x8 CU taking the transform split (at most 1976), and end at 1544.
+// CU 2 is refused at 1544 + 548 + 216 = 2308 and CU 3 at 1760 + 548 = 2308, and both take the fallback. The
+// CTU ends at 1544 + 2 * 216 = 1976 and 2 * (640 + 16 * 32) + 2 * 96 = 2496. The full search of CU 2 holds
+// the reserves of its 16x16 CUs narrowed to their split, 4 * 136. Had they reserved their own fallback of
+// 70, it would have cost max(282, 280) + 4 = 286 and been admitted at 1544 + 286 + 216 = 2046.
+void test_split_choice_floor() {
+  const CheckerWalk walk = checker_walk(2184, true);
+  const CtuPackets& ctu = walk.encoded.ctus[0];
+  check(split_alone_at(ctu, kPuIndexBase[2], kPuIndexBase[2] + 7),
+        "lowest GUARD_FALLBACK: the 16x16 CUs of the first two 32x32 CUs take their split alone");
+  check(ctu.chain_count == 1976 && ctu.beat_count == 2496 && ctu.nominal_count == 1976 && !ctu.guard_split_reached &&
+            ctu.guard_fallback_reached,
+        "a 32x32 full search holds the reserves of its children narrowed to the split, 1976 and 2496");
+  check(eight_by_eight_records(ctu, 32, 32) && fallback_record(ctu, 32, 0, 32) && fallback_record(ctu, 33, 32, 32) &&
+            parse_records(ctu.syn).cus.size() == 34 && walk.encoded.decoded,
+        "checkerboard at the lowest GUARD_FALLBACK: 32 8x8 CU records and two 32x32 fallbacks");
+
+  // Every limit up to the full search of the whole CTU without the choice
+  bool within = true;
+  for (uint32_t limit = 2184; limit <= 5200; limit += 104) {
+    const CheckerWalk other = checker_walk(limit, true);
+    const CtuPackets& end = other.encoded.ctus[0];
+    within = within && end.chain_count <= limit && (end.beat_count + 1) / 2 <= limit && other.encoded.decoded;
+  }
+  check(within, "a CTU narrowed to the split ends within GUARD_FALLBACK from 2184 to 5200");
+}
+
+// Coded CUs against the choice. In the coded tree, where no larger CU record encloses it, a CU narrowed to
+// its unsplit side is one CU record that explored no split, coded by its full search or its fallback, and
+// one narrowed to its split has no record and took its split alone. Only a CU narrowed to its split takes
+// its split alone, and only a CU whose parent has a 2Nx2N hypothesis is narrowed to its split. A CU record
+// coded by its fallback needs the fallback flag. The flag can also come from a CU whose parent's unsplit
+// side won, so it leaves no record.
 struct NarrowedCounts {
-  int at_once = 0;
-  int refused = 0;
-  int admitted = 0;
+  int split_alone = 0;
+  int unsplit = 0;
+  int both_fallback = 0;
 };
 
 bool narrowed_ctu_ok(const PicConfig& cfg, const CtuPackets& ctu, const RoughCtu& rough, NarrowedCounts& counts) {
   const PacketRecords records = parse_records(ctu.syn);
-  constexpr int kCus = kPuIndexBase[3];
+  if (ctu.paths.size() != records.cus.size()) return false;
+  bool any_fallback = false;
+  for (const CuPath& path : ctu.paths) any_fallback = any_fallback || !path.full_search;
+  bool ok = !any_fallback || ctu.guard_fallback_reached;
 
-  // Own record and the larger record around each CU
-  std::array<int, kCus> own{};
-  std::array<int, kCus> around{};
-  std::array<bool, kCus> both_sides{};
-  own.fill(-1);
-  around.fill(-1);
-  for (int pu = 0; pu < kCus; ++pu) {
+  for (int pu = 0; pu < kPuIndexBase[3]; ++pu) {
     const CuPlace cu = cu_place(pu);
     const int size = 64 >> cu.depth;
+    const CuShape shape = cu_shape(cfg, 64 * ctu.cx + cu.x, 64 * ctu.cy + cu.y, cu.depth);
+    const Narrow side = rough.narrow[pu];
+    const bool split_alone = ctu.split_alone[size_t(pu)];
+    bool parent_2nx2n = false;
+    if (cu.depth > 0) {
+      const int parent_size = 2 * size;
+      parent_2nx2n = cu_shape(cfg, 64 * ctu.cx + cu.x / parent_size * parent_size,
+                              64 * ctu.cy + cu.y / parent_size * parent_size, cu.depth - 1)
+                         .has_2nx2n;
+    }
+    ok = ok && (side != kNarrowSplit || parent_2nx2n) && (!split_alone || side == kNarrowSplit);
+
+    // Own record and any larger record around it
+    int own = -1;
+    bool enclosed = false;
     for (size_t record = 0; record < records.cus.size(); ++record) {
       const CuRecord& found = records.cus[record];
       const int x = 8 * found.x8;
       const int y = 8 * found.y8;
       const int found_size = 8 << (found.log2_size - 3);
-      if (x == cu.x && y == cu.y && found_size == size) own[size_t(pu)] = int(record);
-      if (found_size > size && cu.x >= x && cu.x < x + found_size && cu.y >= y && cu.y < y + found_size) {
-        around[size_t(pu)] = int(record);
-      }
+      if (x == cu.x && y == cu.y && found_size == size) own = int(record);
+      enclosed = enclosed || (found_size > size && cu.x >= x && cu.x < x + found_size && cu.y >= y &&
+                              cu.y < y + found_size);
     }
-    if (own[size_t(pu)] >= 0) {
-      const CuPath& path = ctu.paths[size_t(own[size_t(pu)])];
-      both_sides[size_t(pu)] = path.full_search && path.split_explored;
-    } else if (around[size_t(pu)] < 0) {
-      const bool inside =
-          64 * ctu.cx + cu.x + size <= int(cfg.width) && 64 * ctu.cy + cu.y + size <= int(cfg.height);
-      both_sides[size_t(pu)] = inside && cu.depth >= cfg.depth_min && !ctu.split_alone[size_t(pu)];
-    }
-  }
+    if (!shape.coded || enclosed) continue;
 
-  bool ok = true;
-  for (int pu = 0; pu < kCus; ++pu) {
-    const CuPlace cu = cu_place(pu);
-    const Narrow side = rough.narrow[pu];
-    const bool split_alone = ctu.split_alone[size_t(pu)];
-    const int larger = around[size_t(pu)];
-    const int found = own[size_t(pu)];
-    bool beside_above = false;
-    for (int depth = 0; depth < cu.depth; ++depth) {
-      const int size = 64 >> depth;
-      beside_above = beside_above || both_sides[size_t(pu_index(depth, cu.x / size * size, cu.y / size * size))];
-    }
-
-    // Against the choice and the flag
-    const bool walked = larger < 0 || ctu.paths[size_t(larger)].split_explored;
-    const bool flag_ok = beside_above || ctu.guard_fallback_reached;
-    ok = ok && (!split_alone || (side == kNarrowSplit && walked && flag_ok));
-    if (side == kNarrowNone || larger >= 0) continue;
-
-    // In the coded tree
+    const bool fallback = own >= 0 && !ctu.paths[size_t(own)].full_search;
     if (side == kNarrowUnsplit) {
-      ok = ok && found >= 0 && !ctu.paths[size_t(found)].split_explored;
-    } else if (beside_above) {
-      ok = ok && split_alone && found < 0;
-      ++counts.at_once;
-    } else if (split_alone) {
-      ok = ok && found < 0;
-      ++counts.refused;
-    } else {
-      ok = ok && (found < 0 || both_sides[size_t(pu)]);
-      ++counts.admitted;
+      ok = ok && own >= 0 && !ctu.paths[size_t(own)].split_explored;
+      ++counts.unsplit;
+    } else if (side == kNarrowSplit) {
+      ok = ok && split_alone && own < 0;
+      ++counts.split_alone;
+    } else if (shape.has_2nx2n && shape.explores_split) {
+      counts.both_fallback += fallback;
     }
   }
   return ok;
@@ -1453,8 +1512,8 @@ void test_split_choice_records() {
       }
     }
   }
-  check(ok && counts.at_once > 0 && counts.refused > 0 && counts.admitted > 0,
-        "narrowed CUs code their unsplit side or its fallback, both sides or their split alone");
+  check(ok && counts.split_alone > 0 && counts.unsplit > 0 && counts.both_fallback > 0,
+        "narrowed CUs code their unsplit side or its fallback, or their split alone");
 }
 
 // With ROUGH_SPLIT clear the packets are those of the search before the choice. The digests were taken from
@@ -1778,7 +1837,7 @@ int main() {
   test_split_choice_walk();
   test_split_alone_at_once();
   test_split_kept_beside();
-  test_split_alone_refused();
+  test_refused_fallback();
   test_split_choice_floor();
   test_split_choice_records();
   test_rough_split_off();

@@ -45,8 +45,6 @@ struct SearchStats {
 
   // Rough split choice, over the CUs of depth 0 to 2 in the coded tree
   int narrow_split = 0;
-  int narrow_split_alone = 0;
-  int narrow_split_refused = 0;
   int narrow_fallback = 0;
   int narrow_unsplit = 0;
   int narrow_both = 0;
@@ -90,8 +88,6 @@ struct SearchStats {
             {"nxn_chroma_dm_right", nxn_chroma_dm_right},
             {"nxn_chroma_dm_bottom", nxn_chroma_dm_bottom},
             {"narrow_split", narrow_split},
-            {"narrow_split_alone", narrow_split_alone},
-            {"narrow_split_refused", narrow_split_refused},
             {"narrow_fallback", narrow_fallback},
             {"narrow_unsplit", narrow_unsplit},
             {"narrow_both", narrow_both},
@@ -127,8 +123,6 @@ struct SearchStats {
     nxn_chroma_dm_right += other.nxn_chroma_dm_right;
     nxn_chroma_dm_bottom += other.nxn_chroma_dm_bottom;
     narrow_split += other.narrow_split;
-    narrow_split_alone += other.narrow_split_alone;
-    narrow_split_refused += other.narrow_split_refused;
     narrow_fallback += other.narrow_fallback;
     narrow_unsplit += other.narrow_unsplit;
     narrow_both += other.narrow_both;
@@ -150,9 +144,8 @@ struct SearchStats {
                   "16x16 parent %d, CTUs of NxN and larger CUs %d, chroma legal only for a later "
                   "winner at 8x8 to 64x64 %d/%d/%d/%d, at the right edge %d, at the bottom edge %d, "
                   "NxN derived chroma off the 2Nx2N list %d, at the right edge %d, at the bottom "
-                  "edge %d, narrowed to the split and searched in full %d, split alone at once "
-                  "%d, split alone when refused %d, to the unsplit CU %d, both kept %d, fallbacks "
-                  "of those %d, narrowed at 64x64/32x32/16x16 %d/%d/%d, CUs across the edge %d, "
+                  "edge %d, narrowed to the split %d, to the unsplit CU %d, both kept %d, "
+                  "fallbacks of those %d, narrowed at 64x64/32x32/16x16 %d/%d/%d, CUs across the edge %d, "
                   "costs on a margin bound %d",
                   ctus, guarded_ctus, nxn_cus, nxn_pu_rank[0], nxn_pu_rank[1], nxn_switches,
                   nxn_mixed_cus, nxn_lost, split8_trials, split8_won, split8_other_rank,
@@ -160,8 +153,7 @@ struct SearchStats {
                   unsplit_won, nxn_under_parent, mixed_ctus, later_chroma[0], later_chroma[1],
                   later_chroma[2], later_chroma[3], later_chroma_right, later_chroma_bottom,
                   nxn_chroma_dm, nxn_chroma_dm_right, nxn_chroma_dm_bottom, narrow_split,
-                  narrow_split_alone, narrow_split_refused, narrow_unsplit, narrow_both,
-                  narrow_fallback, narrowed[0], narrowed[1], narrowed[2], edge_cus, margin_ties);
+                  narrow_unsplit, narrow_both, narrow_fallback, narrowed[0], narrowed[1], narrowed[2], edge_cus, margin_ties);
     return line;
   }
 };
@@ -241,7 +233,7 @@ class RoughChoice {
   void visit(int depth, int x, int y) {
     if (outside(x, y)) return;
     if (inside(depth, x, y)) {
-      tree_cost(depth, x, y);
+      tree_cost(depth, x, y, false);
       return;
     }
     const int half = 32 >> depth;
@@ -249,7 +241,9 @@ class RoughChoice {
       visit(depth + 1, x + half * (child & 1), y + half * (child >> 1));
   }
 
-  uint64_t tree_cost(int depth, int x, int y) {
+  // A CU whose parent has no 2Nx2N hypothesis, such as the 64x64 CU or one whose parent crosses
+  // the edge, is never narrowed to its split
+  uint64_t tree_cost(int depth, int x, int y, bool parent_2nx2n) {
     const int half = 32 >> depth;
     if (depth == 3) {
       if (config_.depth_max < 4) return best(3, x, y);
@@ -261,16 +255,19 @@ class RoughChoice {
 
     uint64_t kids = 0;
     for (int child = 0; child < 4; ++child)
-      kids += tree_cost(depth + 1, x + half * (child & 1), y + half * (child >> 1));
+      kids += tree_cost(depth + 1, x + half * (child & 1), y + half * (child >> 1),
+                        has_2nx2n(depth));
     if (!has_2nx2n(depth)) return kids;
 
     const uint64_t own = best(depth, x, y);
     const uint64_t margin = 16 + uint64_t(config_.split_margin);
     tpz::Narrow& choice = narrow_[size_t(tpz::pu_index(depth, x, y))];
     if (config_.rough_split && 16 * kids > margin * own) choice = tpz::kNarrowUnsplit;
-    if (config_.rough_split && 16 * own > margin * kids) choice = tpz::kNarrowSplit;
+    if (config_.rough_split && parent_2nx2n && 16 * own > margin * kids)
+      choice = tpz::kNarrowSplit;
     tie_[size_t(tpz::pu_index(depth, x, y))] =
-        config_.rough_split && (16 * kids == margin * own || 16 * own == margin * kids);
+        config_.rough_split &&
+        (16 * kids == margin * own || (parent_2nx2n && 16 * own == margin * kids));
     return std::min(own, kids);
   }
 
@@ -283,11 +280,8 @@ class RoughChoice {
 
 // The model's choice must equal the one worked out here. The CUs of the coded tree, those that hold
 // a CU record of their own size or smaller, are then counted by the side they kept. A CU narrowed
-// to its split never takes the fallback. Only such a CU takes its split alone, which leaves it no
-// record of its own, and a record of its own size shows both sides searched in full. It must take
-// its split alone inside a CU that codes its unsplit side beside a split, which in the coded tree
-// is any enclosing CU with a 2Nx2N hypothesis that did not take its split alone. Elsewhere it
-// takes it only when refused, so the fallback flag must be set.
+// to its unsplit side explores no split, and only a CU narrowed to its split takes its split
+// alone. Every such CU in the coded tree takes it, so it never has a record of its own.
 inline void count_rough_choice(SearchStats& stats, const SyntaxView& view,
                                const std::vector<tpz::CuPath>& paths,
                                const std::array<bool, 21>& split_alone, const tpz::RoughCtu& rough,
@@ -354,28 +348,9 @@ inline void count_rough_choice(SearchStats& stats, const SyntaxView& view,
         continue;
       }
 
-      bool beside_above = false;
-      for (int up = 0; up < depth; ++up) {
-        const int up_size = 64 >> up;
-        const int up_x = x / up_size * up_size, up_y = y / up_size * up_size;
-        beside_above = beside_above || (choice.inside(up, up_x, up_y) && choice.has_2nx2n(up) &&
-                                        !split_alone[size_t(tpz::pu_index(up, up_x, up_y))]);
-      }
-      if (split_alone[size_t(index)] && whole >= 0)
-        throw std::logic_error(where + "split takes its split alone but is coded whole");
-      if (beside_above) {
-        if (!split_alone[size_t(index)])
-          throw std::logic_error(where + "split keeps its unsplit side inside a CU beside a split");
-        ++stats.narrow_split_alone;
-      } else if (split_alone[size_t(index)]) {
-        if (!view.fallback_guard)
-          throw std::logic_error(where + "split takes its split alone without the fallback flag");
-        ++stats.narrow_split_refused;
-      } else {
-        if (whole >= 0 && (fallback || !paths[size_t(whole)].split_explored))
-          throw std::logic_error(where + "split is coded whole without searching both sides");
-        ++stats.narrow_split;
-      }
+      if (!split_alone[size_t(index)] || whole >= 0)
+        throw std::logic_error(where + "split codes an unsplit hypothesis");
+      ++stats.narrow_split;
     }
   }
 }
@@ -394,6 +369,10 @@ inline SearchStats search_stats(const SyntaxView& view,
   stats.guarded_ctus = view.split_guard || view.fallback_guard;
   if (paths.size() != view.cus.size() || pu_modes.size() != view.cus.size())
     throw std::logic_error("path records and CU records differ in number");
+  const bool any_fallback = std::any_of(paths.begin(), paths.end(),
+                                        [](const tpz::CuPath& path) { return !path.full_search; });
+  if (any_fallback && !view.fallback_guard)
+    throw std::logic_error("a CU coded by its fallback without the fallback flag");
 
   bool has_nxn = false;
   bool has_large = false;

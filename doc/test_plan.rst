@@ -220,9 +220,10 @@ Test                                    What it shows
 ``rough_split_split_ripple``,           the rough split choice narrowing CUs to
 ``rough_split_fallback_mandel``,        the split, also at the lowest
 ``rough_split_unsplit_mandel``          ``GUARD_FALLBACK`` in {0,4} and {1,4},
-                                        where some 32x32 CUs of {1,4} are
-                                        refused and take their split alone, and
-                                        to the unsplit CU (see below)
+                                        where CUs with both sides or narrowed
+                                        to the unsplit CU are refused and take
+                                        the fallback, and to the unsplit CU
+                                        (see below)
 ``rough_split_margin0_mandel``,         ``SPLIT_MARGIN`` 0 and 15 on the window
 ``rough_split_margin15_mandel``         of ``rough_split_unsplit_mandel``, so
                                         every CU keeps one side, or most keep
@@ -230,9 +231,11 @@ Test                                    What it shows
 ``rough_split_off_on_saddle``           ``ROUGH_SPLIT`` clear and then set on
                                         the same picture
 ``rough_split_edge_mandel``             200x120 pictures, whose CUs across the
-                                        edge are never narrowed
+                                        edge are never narrowed and whose CUs
+                                        below them never to the split
 ``rough_split_depth04_mandel``,         the choice in the ranges {0,4}, {1,3}
-``13``, ``rough_split_depth24_saddle``  and {2,4}, at every size they allow
+``13``, ``rough_split_depth24_saddle``  and {2,4}, at every size and to every
+                                        side they allow
 ``rough_split_one_ctu``                 one CTU narrowed mostly to the unsplit
                                         CU and one where CUs narrowed to the
                                         split take their split alone, also in
@@ -383,31 +386,24 @@ test keeps its expectations with the choice on.
 Whenever ``--expect-min`` is given, the harness works out the choice of every
 CU of depth 0 to 2 again from the model's rough search. It checks ``B`` of
 every PU it uses against the ``Jrmd`` of the PU's first candidate, folds the
-rough tree costs with the picture's own depth range, edges and margin, and
-fails the test when the model's choice of any CU differs. A CU that takes its
-split alone leaves no CU record of its own, so the model also returns the CUs
-of depth 0 to 2 that took it. The harness fails a test where the model splits
-a CU narrowed to its unsplit CU, codes a CU narrowed to its split by the
-fallback, or codes one whole without searching both sides. A CU narrowed to
-its split must take its split alone inside a CU that runs beside its children.
-In the coded tree that is any enclosing CU with a 2Nx2N hypothesis that did
-not take its split alone, because such a CU coded its unsplit side and
-explored its split. Elsewhere the CU takes its split alone only when its full
-search was refused, so the harness fails a test where that happens in a CTU
-whose fallback flag is clear, and one where a CU not narrowed to its split
-takes its split alone. The counters below then count the CUs of depth 0 to 2 in
-the coded tree, those that hold a CU record of their own size or smaller.
+rough tree costs with the picture's own depth range, edges and margin, holds
+back the split of every CU whose parent has no 2Nx2N hypothesis, and fails
+the test when the model's choice of any CU differs. A CU that takes its split
+alone leaves no CU record of its own, so the model also returns the CUs of
+depth 0 to 2 that took it. The harness fails a test where a CU not narrowed to
+its split takes its split alone, where the model splits a CU narrowed to its
+unsplit CU, or where a CU narrowed to its split in the coded tree has a CU
+record of its own or is missing from that list. It also fails a CTU that has a
+CU record coded by the fallback and a clear fallback flag. The converse does
+not hold, because a CU that took the fallback leaves no record when its
+parent's unsplit side wins. The counters below then count the CUs of depth 0
+to 2 in the coded tree, those that hold a CU record of their own size or
+smaller.
 
 ========================  =====================================================
 Counter                   CUs counted
 ========================  =====================================================
-``narrow_split``          narrowed to the split, whose full search was
-                          admitted, so both sides were coded
-``narrow_split_alone``    narrowed to the split inside a CU that runs beside
-                          its children, so the CU took its split alone without
-                          an admission
-``narrow_split_refused``  narrowed to the split, whose full search was refused,
-                          so the CU took its split alone
+``narrow_split``          narrowed to the split, so the CU took its split alone
 ``narrow_fallback``       narrowed to the unsplit CU or left with both sides,
                           and coded by the fallback
 ``narrow_unsplit``        narrowed to the unsplit CU
@@ -416,29 +412,30 @@ Counter                   CUs counted
 ``narrow16``
 ``edge_cus``              CUs across the right or bottom picture edge
 ``margin_ties``           CUs with both sides whose rough costs meet a bound of
-                          the margin exactly, so they keep both
+                          the margin that can decide their choice exactly
 ========================  =====================================================
 
 The ``rough_split_`` tests hold these counts, and the block must match the
-model bit for bit on them. A 64x64 CU never takes its split alone, because no
-CU encloses it and its full search with nothing before it costs at most 2,180
-in chain, the largest chain reserve plus ``H``, and 896 in beats, which every
-accepted ``GUARD_FALLBACK`` holds. In the reset depth range an inside 64x64 CU
-that explores its split therefore runs beside its children, its narrowed 32x32
-and 16x16 CUs take their split alone at once, and ``narrow_split`` counts
-64x64 CUs only. A refusal needs a CU narrowed to its split that no CU running
-beside its children encloses, such as a 32x32 CU in {1,3} or {1,4}, or one in
-a CTU whose 64x64 CU crosses the picture edge.
+model bit for bit on them. The 64x64 CU has no parent, so it is never narrowed
+to its split, and neither is any CU whose parent lies above ``DEPTH_MIN`` or
+crosses the picture edge. In a range of two depths only the shallower depth
+can be narrowed, and only to its unsplit CU, so the CUs narrowed to the split
+come from the reset range, {0,4}, the 16x16 CUs of {1,3} and {1,4}, and the
+CUs below an inside 32x32 CU of an edge CTU. A 32x32 CU narrowed to its
+unsplit CU in {1,3} is rare, and ``rough_split_depth13_mandel`` adds a window
+that has two.
 
-A CU exactly on a bound of the margin is rare. At the reset margin of 3 the
-200x120 fractal in 8-bit planar at QP 13 and a 128x64 window of the saddle in
-{2,4} at QP 14 have one each, so three of the tests hold ``margin_ties`` at 1.
+A CU exactly on a bound of the margin is rare. A tie on the split bound of a CU
+that cannot be narrowed to its split decides nothing, so it is not counted. At
+the reset margin of 3 a 200x120 window of the 10-bit fractal at QP 21 and a
+256x128 window of the 8-bit fractal in {2,4} at QP 19 have one each, so three
+of the tests hold ``margin_ties`` at 1.
 
 The counts of each test are in ``dv/tests/cases/speculation_stripes.txt``,
 ``dv/tests/cases/search_paths.txt``,
 ``dv/tests/cases/chroma_after_luma.txt`` and
 ``dv/tests/cases/rough_split.txt``. The floors of the ``rough_split_`` tests
-are about 80% of the model's counts in ``--model-only`` runs, and 1 where the
+are about 75% of the model's counts in ``--model-only`` runs, and 1 where the
 model counts one or two.
 
 Seeds 104, 203 and 303 join ``random_mixed_*``, ``random_spec33_*`` and

@@ -130,19 +130,16 @@ depth 0 to 2 again from the model's rough costs and fails the test when the
 model's choice differs (see the test plan). The block's choice then shows in
 its streams, which must match the model's bit for bit. A CU narrowed to its
 unsplit hypothesis codes other CU records than one with both sides, and the
-count follows its shorter walk. A CU narrowed to its split shows in the
-streams through its reserve, which the CUs walked before it hold in their
-rest. Inside a CU that runs beside its children it takes its split alone at
-once, so it has no CU record of its own, codes its split flag as 1 and adds
-nothing to the count. Elsewhere it is coded like one with both sides while the
-guard admits its full search, and once the guard refuses it, it takes its
-split alone and sets the fallback flag. The harness checks the path of each
-such CU against these rules, from the CU records and the model's list of the
-CUs that took their split alone. The ``rough_split_`` tests hold floors on how
-often each side is kept and how often a CU narrowed to its split is searched
-in full, takes its split alone at once or takes it when refused, so a change
-that stops narrowing fails them. The checkers of tpz_rmd and tpz_tree carry
-its cover points (see Cover points).
+count follows its shorter walk. A CU narrowed to its split takes its split
+alone. It has no CU record of its own, codes its split flag as 1, adds nothing
+to the count and sets no flag, and its reserve, the sum of its children's,
+shows in the rest of every CU walked before it. From the CU records and the
+model's list of the CUs that took their split alone, the harness checks that
+each narrowed CU kept the side it was narrowed to. The ``rough_split_`` tests
+hold floors on how often each side is kept and how often a CU that keeps one
+side or both takes the fallback, so a change that stops narrowing fails them.
+The checkers of tpz_rmd and tpz_tree carry its cover points (see Cover
+points).
 
 Coverage
 --------
@@ -195,11 +192,9 @@ Checker                     Cover points
 ``tpz_tree_chk``            a CTU handed to tpz_out while it still holds the
                             other half, both lanes committing in one cycle,
                             results offered on both lanes in one cycle, a
-                            CU narrowed to its unsplit hypothesis, a CU
-                            narrowed to its split that is admitted, one that
-                            takes its split alone at once inside a CU
-                            running beside its children, and one that is
-                            refused and takes its split alone
+                            CU narrowed to its split that takes its split
+                            alone, and a CU narrowed to its unsplit
+                            hypothesis
 ``tpz_out_chk``             each stream stalled on a ``tlast`` beat, the
                             first beat of a picture's first packet with
                             ``tuser`` on each stream, a picture done

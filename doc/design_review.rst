@@ -4,7 +4,8 @@ Design review
 The architecture was reviewed before design work by reviewers who had only the
 requirements and the plan, a second reading of the plan added five cases, the
 review of the first landed lanes five more, the review of the first
-full-search build eleven, and the review of the rough split choice nine.
+full-search build eleven, the review of the rough split choice nine, and the
+review of its rework nine.
 Each row gives the failing case, its severity, the fix now in the
 specification or the reason for none, and the test or run that covers it.
 "Planned" names a test in the test plan that the current build cannot run yet,
@@ -446,3 +447,95 @@ review.
      - tpz_rmd keeps 85 costs and 21 choices per store half, and its pass
        adds 37 cycles to a CTU of depths 0 to 4
      - ``make test-rmd`` (the depth rows give the cycles)
+
+Review of the rough split rework
+--------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 41
+     - A CU narrowed to its split lost its unsplit hypothesis at every depth.
+       On 60-degree stripes with a period of 8 samples the children's rough
+       cost is well below the CU's at every depth, so the CTU was coded as 48
+       8x8 and four 16x16 CUs, J 2.05 times the exhaustive search's at QP 27
+       and BD 8, where the encoder codes one 64x64 CU
+     - serious
+     - a CU whose parent has no 2Nx2N hypothesis is never narrowed to its
+       split, so the shallowest CUs keep their unsplit hypotheses, which run
+       beside their children
+     - ``make quality`` (``quality_stripes60_*``), the model self-tests on
+       the same stripes
+   * - 42
+     - The rough split pass after the ranking added 37 cycles to every CTU
+       of tpz_rmd, which sets the period over the whole depth range: the
+       noise test picture went from 6,769 to 6,830 cycles on average
+     - serious
+     - the choice is decided while the CTU is ranked, each CU in the cycle
+       its fourth child arrives, so the last choice is written before the
+       ranking ends and the hand-over cycle does not move
+     - ``make test-rmd`` (every CTU's cycles with ``ROUGH_SPLIT`` set and
+       clear), ``cycles_period_noise_reset``, ``cycles_period_noise_seed*``
+       in ``make perf``
+   * - 43
+     - A first form of the rework tried the full search of every CU narrowed
+       to its split. On the 64x64 fractal at QP 27 the nested 32x32 and
+       16x16 unsplit chains took the budget and every 8x8 CU took the
+       fallback, J 1.47 to 1.57 times the exhaustive search's
+     - serious
+     - below the shallowest CU with a hypothesis, a CU narrowed to its split
+       codes its split alone
+     - ``make quality`` (fractal rows), model self-tests
+   * - 44
+     - A second form let a refused CU narrowed to its split take its split
+       alone. In range {2,3} this raised the nominal count of fractal CTUs
+       from 2,590 to 2,600 and the CTU period to 8,457 mean and 9,878 worst,
+       above the 8,362 and 9,061 before the rough split choice
+     - serious
+     - a refused CU always takes the fallback, so in a two-depth range only
+       the narrowing to the unsplit side is left
+     - ``cycles_guard_mandel_depth23`` and the other ``cycles_guard_*``
+       periods against the figures before the choice
+   * - 45
+     - Under the second form statistics bit 42 was set by a refused split
+       alone as well as by the fallback
+     - minor
+     - no refused CU takes its split alone, so the bit keeps its meaning
+     - the harness compares the statistics beat with the model in every test
+   * - 46
+     - An overlapped pass would read costs that the next CTU's ranking
+       overwrites, and the settings and store half of the CTU before it
+     - serious
+     - no pass runs after the ranking, so the next CTU starts only after
+       every choice of the previous one is written
+     - ``rough_split_short_next_ctu`` in ``make test-rmd`` (a narrowed CTU
+       followed by one-CTU pictures with lists of one in {4,4}, {3,4} and
+       {3,3})
+   * - 47
+     - Reserves that follow the choice need the choices of every CU below a
+       CU, and a store half is cleared once released
+     - serious
+     - tpz_tree reads the split bits of the CTU's 21 CUs with its store half
+       and ignores the bits below a CU that is not narrowed to its split
+     - ``rough_split_*`` tests bit-exact with their counts and flags checked
+       against the model, tpz_tree_chk's reserve assertions
+   * - 48
+     - The specification's example said that the 64x64 CU always runs beside
+       its children over the whole range, which fails where it is narrowed
+       to its unsplit hypothesis
+     - minor
+     - the example names that case
+     - none needed
+   * - 49
+     - The stripes example said that the children's rough cost is about half
+       the CU's at every depth. It is 0.43 to 0.50 at depth 0, 0.54 to 0.60 at
+       depth 1 and 0.73 to 0.92 at depth 2
+     - minor
+     - the example says "well below"
+     - none needed

@@ -1,4 +1,4 @@
-// Assertions on tpz_tree: handshakes, job IDs, dependent issue, commits, half ownership, nominal count
+// Assertions on tpz_tree: handshakes, job IDs, dependent issue, commits, half ownership, reserves, nominal count
 // The checker looks at a few fields of wide buses and ignores the rest
 /* verilator lint_off UNUSEDSIGNAL */
 module tpz_tree_chk
@@ -15,10 +15,11 @@ module tpz_tree_chk
     input ctu_desc_t ctu_in_desc,
     input logic      ctu_in_cand_half,
 
-    input logic                 cand_en,
-    input logic                 cand_release,
-    input logic    [PuIdxW-1:0] cand_pu,
-    input narrow_e              cand_narrow,
+    input logic                    cand_en,
+    input logic                    cand_release,
+    input logic    [   PuIdxW-1:0] cand_pu,
+    input narrow_e                 cand_narrow,
+    input logic    [NarrowPus-1:0] cand_narrowed_split,
 
     input logic      rdo_valid,
     input logic      rdo_ready,
@@ -73,7 +74,23 @@ module tpz_tree_chk
     input logic [3:0] cu_x4,
     input logic [3:0] cu_y4,
     input logic [2:0] cu_log2,
-    input logic       cu_fallback
+    input logic       cu_fallback,
+
+    // CU the walk enters (at cu_x4, cu_y4, cu_log2), its registered reserves and the CTU's settings.
+    // The children's reserves come only for a CU with a hypothesis.
+    input logic                              walk_entering,
+    input logic                              walk_narrow_split,
+    input logic                              walk_refused,
+    input tpz_tree_pkg::nom_t                walk_res_chain,
+    input tpz_tree_pkg::nom_t                walk_res_beats,
+    input tpz_tree_pkg::nom_t                walk_kids_chain,
+    input logic                              walk_done,
+    input logic               [NominalW-1:0] walk_nominal,
+    input logic               [         5:0] luma_cols4,
+    input logic               [         5:0] luma_rows4,
+    input logic               [  DepthW-1:0] depth_min,
+    input logic               [  DepthW-1:0] depth_max,
+    input logic               [  GuardW-1:0] guard_fallback
 );
 
   // Handshakes
@@ -171,22 +188,24 @@ module tpz_tree_chk
 
   // Rough split choice. We keep the choice that came with the last read of
   // every 2Nx2N PU of depths 0 to 2, which the walk makes before it enters
-  // the CU. A CU narrowed to its split codes no unsplit hypothesis unless it
-  // takes the fallback, and nothing inside a CU narrowed to its unsplit
-  // hypothesis is evaluated.
-  localparam int unsigned NarrowPus = 21;
-  localparam int unsigned NarrowIdxW = $clog2(NarrowPus);
-  localparam logic [2:0][NarrowIdxW-1:0] NarrowBase = {5'd5, 5'd1, 5'd0};
+  // the CU. A CU narrowed to its split never takes the fallback, one that
+  // takes its split alone is never evaluated, and nothing inside a CU
+  // narrowed to its unsplit hypothesis is evaluated.
+  localparam logic [2:0][NarrowPuW-1:0] NarrowBase = {5'd5, 5'd1, 5'd0};
 
   narrow_e narrow_seen[NarrowPus];
+  logic [NarrowPus-1:0] alone_seen;
   logic cand_read_q;
   logic [PuIdxW-1:0] cand_pu_q;
   logic [1:0] cu_depth;
-  logic [2:0][NarrowIdxW-1:0] cu_pu;
+  logic [7:0] cu_z;
+  logic [2:0][NarrowPuW-1:0] cu_pu;
   logic cu_narrow_split;
   logic cu_narrow_unsplit;
-  logic cu_under_split;
   logic cu_within_unsplit;
+  logic split_alone;
+
+  assign split_alone = walk_entering && walk_narrow_split && walk_refused;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -200,41 +219,130 @@ module tpz_tree_chk
   always_ff @(posedge clk) begin
     if (!rst_n || ctu_start) begin
       for (int i = 0; i < NarrowPus; i++) narrow_seen[i] <= NarrowNone;
-    end else if (cand_read_q && cand_pu_q < PuIdxW'(NarrowPus)) begin
-      narrow_seen[NarrowIdxW'(cand_pu_q)] <= cand_narrow;
+      alone_seen <= '0;
+    end else begin
+      if (cand_read_q && cand_pu_q < PuIdxW'(NarrowPus)) begin
+        narrow_seen[NarrowPuW'(cand_pu_q)] <= cand_narrow;
+      end
+      if (split_alone) alone_seen[cu_pu[cu_depth]] <= 1'b1;
     end
   end
 
   always_comb begin
-    logic [7:0] z;
-    z = {cu_y4[3], cu_x4[3], cu_y4[2], cu_x4[2], cu_y4[1], cu_x4[1], cu_y4[0], cu_x4[0]};
+    cu_z = {cu_y4[3], cu_x4[3], cu_y4[2], cu_x4[2], cu_y4[1], cu_x4[1], cu_y4[0], cu_x4[0]};
     cu_depth = 2'(3'd6 - cu_log2);
-    for (int e = 0; e < 3; e++) cu_pu[e] = NarrowBase[e] + NarrowIdxW'(z >> (8 - 2 * e));
+    for (int e = 0; e < 3; e++) cu_pu[e] = NarrowBase[e] + NarrowPuW'(cu_z >> (8 - 2 * e));
     cu_narrow_split   = 1'b0;
     cu_narrow_unsplit = 1'b0;
-    cu_under_split    = 1'b0;
     cu_within_unsplit = 1'b0;
     for (int e = 0; e < 3; e++) begin
       if (2'(e) == cu_depth && narrow_seen[cu_pu[e]] == NarrowSplit) cu_narrow_split = 1'b1;
       if (2'(e) == cu_depth && narrow_seen[cu_pu[e]] == NarrowUnsplit) cu_narrow_unsplit = 1'b1;
-      if (2'(e) + 2'd1 == cu_depth && narrow_seen[cu_pu[e]] == NarrowSplit) cu_under_split = 1'b1;
       if (2'(e) < cu_depth && narrow_seen[cu_pu[e]] == NarrowUnsplit) cu_within_unsplit = 1'b1;
     end
   end
 
   a_narrow_depth :
   assert property (!(cand_read_q && cand_pu_q >= PuIdxW'(NarrowPus) && cand_narrow != NarrowNone));
-  a_narrow_split_no_unsplit :
-  assert property (!(cu_start && cu_narrow_split && !cu_fallback));
+  a_narrow_split_no_fallback :
+  assert property (!(cu_start && cu_narrow_split && cu_fallback));
+  a_split_alone_not_evaluated :
+  assert property (!(cu_start && cu_depth != 2'd3 && alone_seen[cu_pu[cu_depth]]));
   a_narrow_unsplit_no_split :
   assert property (!(cu_start && cu_within_unsplit));
 
-  c_narrow_split_fallback :
-  cover property (cu_start && cu_narrow_split && cu_fallback);
-  c_narrow_split_admitted :
-  cover property (cu_start && cu_under_split);
+  // The store's vector of CUs narrowed to their split agrees with its read
+  // port, and holds only CUs that the walk may narrow, so the reserves need
+  // no shape of their own for the choice
+  a_narrowed_split_read :
+  assert property (!(cand_read_q && cand_pu_q < PuIdxW'(NarrowPus)
+      && (cand_narrow == NarrowSplit) != cand_narrowed_split[NarrowPuW'(cand_pu_q)]));
+  a_narrowed_split_shape :
+  assert property (!(walk_entering && cu_depth != 2'd3
+      && walk_narrow_split != cand_narrowed_split[cu_pu[cu_depth]]));
+
+  c_narrow_split_full :
+  cover property (cu_start && cu_narrow_split);
+  c_narrow_split_alone :
+  cover property (split_alone);
   c_narrow_unsplit :
   cover property (cu_start && cu_narrow_unsplit && !cu_fallback);
+
+  // Reserves of the fallback walk, worked out again by depth and z-scan index
+  // from the CU shapes and the choice bits, against the walk's on every entry
+  localparam int FallbackChain[4] = '{852, 216, 70, 34};
+  localparam int FallbackBeats[4] = '{384, 96, 24, 6};
+  localparam int NxnFallbackChain = 48;
+  localparam int NxnFallbackBeats = 6;
+
+  int reserve_chain[4][64];
+  int reserve_beats[4][64];
+
+  always_comb begin
+    for (int d = 3; d >= 0; d--) begin
+      for (int k = 0; k < 64; k++) begin
+        int   size4;
+        int   x4;
+        int   y4;
+        logic coded;
+        logic whole;
+        logic split;
+        reserve_chain[d][k] = 0;
+        reserve_beats[d][k] = 0;
+        if (k < (1 << (2 * d))) begin
+          size4 = 16 >> d;
+          x4 = 0;
+          y4 = 0;
+          for (int b = 0; b < d; b++) begin
+            x4 += ((k >> (2 * b)) & 1) << b;
+            y4 += ((k >> (2 * b + 1)) & 1) << b;
+          end
+          x4 *= size4;
+          y4 *= size4;
+          coded = x4 < int'(luma_cols4) && y4 < int'(luma_rows4);
+          whole = x4 + size4 <= int'(luma_cols4) && y4 + size4 <= int'(luma_rows4);
+          split = d < 3 && cand_narrowed_split[int'(NarrowBase[d])+k];
+          if (coded && whole && d >= int'(depth_min) && !split) begin
+            reserve_chain[d][k] = FallbackChain[d];
+            reserve_beats[d][k] = FallbackBeats[d];
+          end else if (coded && whole && d == 3 && depth_max == 3'd4) begin
+            reserve_chain[d][k] = NxnFallbackChain;
+            reserve_beats[d][k] = NxnFallbackBeats;
+          end else if (coded && d < 3) begin
+            for (int j = 0; j < 4; j++) begin
+              reserve_chain[d][k] += reserve_chain[d+1][4*k+j];
+              reserve_beats[d][k] += reserve_beats[d+1][4*k+j];
+            end
+          end
+        end
+      end
+    end
+  end
+
+  int   entered;
+  int   kids_chain;
+  logic cu_has_2n;
+
+  always_comb begin
+    entered = int'(cu_z) >> (8 - 2 * int'(cu_depth));
+    cu_has_2n = int'(cu_x4) + (16 >> cu_depth) <= int'(luma_cols4)
+        && int'(cu_y4) + (16 >> cu_depth) <= int'(luma_rows4) && 3'(cu_depth) >= depth_min;
+    kids_chain = 0;
+    if (cu_depth != 2'd3) begin
+      for (int j = 0; j < 4; j++) kids_chain += reserve_chain[cu_depth+1][4*entered+j];
+    end
+  end
+
+  a_reserve :
+  assert property (!(walk_entering && (int'(walk_res_chain) != reserve_chain[cu_depth][entered]
+      || int'(walk_res_beats) != reserve_beats[cu_depth][entered])));
+  a_kids_reserve :
+  assert property (!(walk_entering && cu_depth != 2'd3 && cu_has_2n
+      && int'(walk_kids_chain) != kids_chain));
+
+  // The count stays within GUARD_FALLBACK, because PUSH ensures that the CTU's reserve fits
+  a_count_within_limit :
+  assert property (!(walk_done && 32'(walk_nominal) > 32'(guard_fallback)));
 
   // Final store halves held by tpz_out
   logic [1:0] out_owns;

@@ -71,6 +71,10 @@ package tpz_pkg;
   localparam int unsigned MaxRdoCands = 3;
   localparam int unsigned MaxRmdCands = 10;
 
+  // CUs of depths 0 to 2 carry a rough split choice, by PU index
+  localparam int unsigned NarrowPus = 21;
+  localparam int unsigned NarrowPuW = 5;
+
   // Search settings: PU depths 0 to 4, depth 4 being NxN of an 8x8 CU
   localparam int unsigned NumDepths = 5;
   localparam int unsigned DepthW = 3;

@@ -4,7 +4,8 @@
 // its CUs of depths 0 to 2. A written bit per entry lets a half be emptied in
 // one cycle at the start of a CTU: entries the search does not write read
 // back as zero, which is a count of zero, and choices read back as
-// NarrowNone.
+// NarrowNone. The CUs narrowed to their split in the half being read also go
+// out as one vector, for the reserves of tpz_tree.
 module tpz_rmd_cand_store
   import tpz_pkg::*;
   import tpz_rmd_pkg::*;
@@ -92,5 +93,11 @@ module tpz_rmd_cand_store
 
   assign cand_rd.rdata  = rd_written ? rd_word : '0;
   assign cand_rd.narrow = rd_choice;
+
+  always_comb begin
+    for (int pu = 0; pu < NarrowPus; pu++) begin
+      cand_rd.narrowed_split[pu] = choices[cand_rd.half][pu] == NarrowSplit;
+    end
+  end
 
 endmodule

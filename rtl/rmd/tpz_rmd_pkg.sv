@@ -73,10 +73,6 @@ package tpz_rmd_pkg;
 
   localparam logic [4:0][PuIdxW-1:0] PuBase = {9'd85, 9'd21, 9'd5, 9'd1, 9'd0};
 
-  // CUs of depths 0 to 2 carry a rough split choice, by PU index
-  localparam int unsigned NarrowPus = 21;
-  localparam int unsigned NarrowPuW = 5;
-
   // Beats of one candidate on one block: a beat holds 32 samples
   function automatic logic [BeatW:0] beats_of(input logic [2:0] log2_size);
     case (log2_size)

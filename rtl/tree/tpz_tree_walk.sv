@@ -168,11 +168,13 @@ module tpz_tree_walk
   logic [4:0] enter_units;
   logic enter_inside;
   logic enter_outside;
+  logic entering;
 
   assign enter_units = 5'd16 >> depth;
   assign enter_inside = {2'b00, cur.x4} + {1'b0, enter_units} <= luma_cols4
       && {2'b00, cur.y4} + {1'b0, enter_units} <= luma_rows4;
   assign enter_outside = {2'b00, cur.x4} >= luma_cols4 || {2'b00, cur.y4} >= luma_rows4;
+  assign entering = state == StEnter && !enter_outside;
 
   // Hypotheses of the CU being entered. The fallback drops NxN beside 2Nx2N.
   logic enter_2n;
@@ -185,6 +187,8 @@ module tpz_tree_walk
   logic narrow_ok;
   logic narrow_unsplit;
   logic narrow_split;
+  logic refused;
+  logic split_alone;
   logic fallback_now;
   logic split_try;
   logic split_now;
@@ -195,34 +199,39 @@ module tpz_tree_walk
   assign enter_hyp = enter_2n || enter_nxn_any;
   assign enter_may_split = !enter_inside || (depth != 2'd3 && 3'(depth) < depth_max);
   assign enter_explore = enter_may_split && !narrow_unsplit;
-  assign enter_side = enter_hyp && enter_explore && !narrow_split && !side_open;
-  assign split_try = tu_split && enter_2n && !enter_nxn_any && !narrow_split;
+  assign enter_side = enter_hyp && enter_explore && !side_open;
+  assign split_try = tu_split && enter_2n && !enter_nxn_any;
 
   // Rough split choice, read with the CU's 2Nx2N entry in the cycle before
-  // entry. A CU narrowed to its split codes no unsplit hypothesis, so it is
-  // admitted on its children's reserves alone and otherwise walked like a CU
-  // without one.
+  // entry. A CU narrowed to its split whose full search is refused takes its
+  // split alone and is walked like a CU without a hypothesis. It needs no
+  // admission, because its reserve is already its children's.
   assign narrow_ok = enter_2n && enter_may_split;
   assign narrow_unsplit = narrow_ok && cand_rd.narrow == NarrowUnsplit;
   assign narrow_split = narrow_ok && cand_rd.narrow == NarrowSplit;
+  assign split_alone = refused && narrow_split;
+  assign fallback_now = refused && !narrow_split;
 
-  // Reserve of the next CU, registered on the way into it
+  // Reserves of the next CU and of its children, registered on the way into it
   logic [3:0] next_x4;
   logic [3:0] next_y4;
   logic [1:0] next_depth;
   nom_t enter_res_chain;
   nom_t enter_res_beats;
+  nom_t kids_chain;
 
   tpz_tree_reserve u_reserve (
-      .clk       (clk),
-      .x4        (next_x4),
-      .y4        (next_y4),
-      .depth     (next_depth),
-      .luma_cols4(luma_cols4),
-      .luma_rows4(luma_rows4),
-      .depth_min (depth_min),
-      .chain     (enter_res_chain),
-      .beats     (enter_res_beats)
+      .clk           (clk),
+      .x4            (next_x4),
+      .y4            (next_y4),
+      .depth         (next_depth),
+      .luma_cols4    (luma_cols4),
+      .luma_rows4    (luma_rows4),
+      .depth_min     (depth_min),
+      .narrowed_split(cand_rd.narrowed_split),
+      .chain         (enter_res_chain),
+      .beats         (enter_res_beats),
+      .kids_chain    (kids_chain)
   );
 
   // Admission on entry. The rest of the CTU after this CU is what its parent
@@ -235,7 +244,6 @@ module tpz_tree_walk
   nom_t split_beats;
   nom_t fb_chain;
   nom_t fb_beats;
-  nom_t kids_chain;
   nom_t kids_beats;
 
   assign rest_chain = depth == 2'd0 ? '0 : frame[depth-2'd1].remain_chain - enter_res_chain;
@@ -258,33 +266,26 @@ module tpz_tree_walk
         fb_beats = NxnFallbackBeats;
       end
     end
-    if (narrow_split) begin
-      full_chain = '0;
-      full_beats = '0;
-    end
-    kids_chain = depth == 2'd3 ? '0 : FallbackChain[depth+2'd1] << 2;
     kids_beats = depth == 2'd3 ? '0 : FallbackBeats[depth+2'd1] << 2;
   end
 
   function automatic logic admit(input nom_t now_chain, input nom_t now_beats, input nom_t chain,
                                  input nom_t beats_cost, input nom_t kids_c, input nom_t kids_b,
-                                 input logic explore, input logic side, input logic decide,
-                                 input nom_t left_chain, input nom_t left_beats,
-                                 input logic [GuardW-1:0] limit);
+                                 input logic explore, input logic side, input nom_t left_chain,
+                                 input nom_t left_beats, input logic [GuardW-1:0] limit);
     nom_t total_chain;
     nom_t total_beats;
     total_chain = chain;
     total_beats = beats_cost;
     if (explore) begin
-      total_chain = (side ? (chain > kids_c ? chain : kids_c) : chain + kids_c)
-          + (decide ? DecisionCost : '0);
+      total_chain = (side ? (chain > kids_c ? chain : kids_c) : chain + kids_c) + DecisionCost;
       total_beats = beats_cost + kids_b;
     end
     return now_chain + total_chain + left_chain <= NomW'(limit)
         && now_beats + total_beats + left_beats <= NomW'({limit, 1'b0});
   endfunction
 
-  assign fallback_now = enter_hyp && !admit(
+  assign refused = enter_hyp && !admit(
       nom,
       beats,
       full_chain,
@@ -293,7 +294,6 @@ module tpz_tree_walk
       kids_beats,
       enter_explore,
       enter_side,
-      !narrow_split,
       rest_chain,
       rest_beats,
       guard_fallback
@@ -307,7 +307,6 @@ module tpz_tree_walk
       kids_beats,
       enter_explore,
       enter_side,
-      1'b1,
       rest_chain,
       rest_beats,
       guard_split
@@ -340,8 +339,7 @@ module tpz_tree_walk
   assign read_depth = pre_read ? next_depth : depth;
 
   assign read_last = read_index == (cur.has_nxn ? 3'd4 : 3'd0) || (!cur.has_2n && read_index == 3'd4);
-  assign read_en = pre_read || (state == StEnter && !enter_outside && enter_hyp)
-      || (state == StReadWait && !read_last);
+  assign read_en = pre_read || (entering && enter_hyp) || (state == StReadWait && !read_last);
   assign fetch_index = pre_read ? 3'd0 : state == StReadWait ? read_index + 3'd1
       : state == StEnter ? (enter_2n ? 3'd0 : 3'd1) : read_index;
 
@@ -450,7 +448,7 @@ module tpz_tree_walk
     if (fallback_now) begin
       add_chain = fb_chain;
       add_beats = fb_beats;
-    end else if (enter_hyp && !narrow_split) begin
+    end else if (enter_hyp && !split_alone) begin
       add_chain = enter_side ? '0 : chain;
       add_beats = beats_cost;
     end
@@ -530,14 +528,14 @@ module tpz_tree_walk
             ret_add <= 1'b0;
             state   <= StReturn;
           end else begin
-            if (fallback_now) fallback_hit <= 1'b1;
-            if (split_try && !fallback_now && !split_now) split_hit <= 1'b1;
-            frame[depth].has_2n <= enter_2n && (fallback_now || !narrow_split);
+            if (refused) fallback_hit <= 1'b1;
+            if (split_try && !refused && !split_now) split_hit <= 1'b1;
+            frame[depth].has_2n <= enter_2n && !split_alone;
             frame[depth].has_nxn <= enter_nxn;
             frame[depth].explore <= enter_explore && !fallback_now;
             frame[depth].fallback <= fallback_now;
-            frame[depth].tu <= split_try && !fallback_now && split_now;
-            frame[depth].beside <= enter_side && !fallback_now;
+            frame[depth].tu <= split_try && !refused && split_now;
+            frame[depth].beside <= enter_side && !refused;
             frame[depth].rest_chain <= rest_chain;
             frame[depth].rest_beats <= rest_beats;
             frame[depth].rsum_chain <= enter_hyp ? kids_chain : enter_res_chain;

@@ -92,7 +92,10 @@ and hands the half to tpz_tree with the CTU. PU ``k`` in z-scan order at depth
 one cycle later and releases the half with one pulse when it has finished the
 CTU's reads. rmd writes the next CTU into the other half meanwhile. A read of
 PU index 0 to 20 also returns the rough split choice of that CU on ``narrow``
-with the data, and every other read returns ``NarrowNone``.
+with the data, and every other read returns ``NarrowNone``. The store also
+shows the CUs narrowed to their split in the half being read, one bit per PU
+index 0 to 20 on ``narrowed_split``, decoded from its choice flops without a
+read. tpz_tree needs them for its reserves.
 
 Rough search
 ------------
@@ -780,17 +783,29 @@ walked, the reserve its children still have to code. The cost tables are
 constants in ``tpz_tree_pkg`` (``FullChain``, ``FullBeats``, their ``Split``
 forms, ``FallbackChain``, ``FallbackBeats`` and the 8x8 NxN costs).
 
-The reserve of a CU is computed from its geometry in the cycle the walk moves
-to it and registered for the entry cycle (``tpz_tree_reserve``). The fallback walk codes a CU of
-depth ``e`` when the CU lies inside the picture, ``e`` is at least
-``min(DEPTH_MIN, 3)``, and its parent is not coded in the same way. With
-``n(e)`` the number of depth-``e`` CUs that fit in the part of the CU inside
-the picture, a product of two shifted widths, the reserve is the sum over
-``e`` of the fallback cost of depth ``e`` times ``n(e) - 4 * n(e - 1)``, the
-second term only where depth ``e - 1`` is coded too. For example, a 64x64 CU
-40 samples wide at ``DEPTH_MIN = 0`` holds two 32x32 CUs and
-``n(3) - 4 * n(2) = 40 - 32 = 8`` CUs of 8x8, so its chain reserve is
-``2 * 216 + 8 * 34 = 704``.
+``tpz_tree_reserve`` works out the reserves of a CU in the cycle the walk
+moves to it and registers them for the entry cycle: the CU's own chain and
+beats and, for a CU with a hypothesis, the chain of its four children
+together. We count from the 8x8 CUs up. Four children cost the same fallback
+beats as their parent, so the beat reserve is 6 per 8x8 CU inside the CU.
+Their fallback chain exceeds the parent's by a fixed ``d(e)`` of 12, 64 and
+66 cycles at depths 0, 1 and 2 (864 against 852, 280 against 216, 136
+against 70). The chain reserve is therefore the 8x8 fallback chain (34, or 48
+with NxN alone) per 8x8 CU inside the CU, less ``d(e)`` for every CU of depth
+``e`` in it that the fallback walk codes whole. That walk codes a CU whole
+when it lies inside the picture, has a hypothesis and is not narrowed to its
+split, and every CU inside it counts as coded whole too. For example, a 64x64
+CU 40 samples wide at ``DEPTH_MIN = 0`` holds 40 CUs of 8x8 and codes its two
+left 32x32 CUs whole, with the eight 16x16 CUs inside them, so its chain
+reserve is ``40 * 34 - 2 * 64 - 8 * 66 = 704``.
+
+The picture edge, the settings and the rough split choice do not change
+during a CTU, so the unit keeps these counts for every CU of depths 0 to 2 as
+logic on them, with the choice taken from the store's ``narrowed_split``. The
+walk's position only selects the counts of the CU, which a short sum of
+products turns into its reserves. The children's chain of a CU with a
+hypothesis comes from the same counts without the CU itself. No cycle is added
+to the walk, and the admission reads its reserves from registers as before.
 
 In the entry cycle the rest of the CU is its parent's remaining reserve less
 the CU's own, which also becomes the parent's remaining reserve for the next
@@ -813,23 +828,38 @@ walk reads that entry once more in the cycle before it enters a CU of depth 0
 to 2, which is the idle cycle that starts the CTU, the parent's count cycle or
 the previous sibling's return. No cycle is added. The choice counts only for a
 CU that has a 2Nx2N hypothesis and could explore its split, because those are
-the CUs the specification narrows.
+the CUs the specification narrows. The rough search writes a choice for no
+other CU, which the reserve unit relies on, and tpz_tree_chk asserts that the
+read port and ``narrowed_split`` agree on every CU the walk enters.
 
 * A CU narrowed to its unsplit hypothesis is walked as one that explores no
   split.
-* A CU narrowed to its split is admitted against ``GUARD_FALLBACK`` with its
-  children's reserves alone, without ``U`` and ``H``. When admitted, its frame
-  drops the 2Nx2N hypothesis and it adds nothing to the count, so it is walked
-  like a CU without a hypothesis. Its children then see no ``H`` in their
-  rest, its split flag goes out as 1 and it never runs beside its children.
-  When it is not admitted it takes the fallback like any other CU.
+* A CU narrowed to its split tries its full search exactly like a CU with both
+  sides, with the same costs, the same transform split admission, and beside
+  its children unless a CU above it runs beside its own. Only its reserve
+  differs, which is the sum of its children's.
+* When the full search of a CU narrowed to its split is refused, the CU takes
+  its split alone. Its frame drops the 2Nx2N hypothesis and it adds nothing
+  to the count, so it is walked like a CU without a hypothesis. Its children
+  then see no ``H`` in their rest, its split flag goes out as 1 and it never
+  runs beside its children. It needs no admission of its own, because its
+  reserve is already its children's. The fallback flag is set as for a CU that
+  takes the fallback.
 
-For example, in a CTU of depth range {1,2} the 64x64 CU has no hypothesis,
-so the first 32x32 CU enters with ``N = 0`` and a chain rest of
-``3 * 216 = 648``. Narrowed to its split, it is admitted when
-``4 * 70 + 648 = 928`` is within ``GUARD_FALLBACK``, and its first 16x16 child
-enters with a chain rest of ``3 * 70 + 648 = 858``. Had the 32x32 CU kept
-both sides, the child's rest would hold ``H`` as well, 862.
+For example, take a whole CTU of depth range {1,3} in which the rough split
+choice narrows the first 32x32 CU and its first 16x16 child to their split,
+and no other CU. The first 32x32 CU is not coded whole, and of its children
+only the last three are, so its chain reserve is ``16 * 34 - 3 * 66 = 346``,
+its fallback 216 plus the extras 64 and 66 of the two narrowed CUs. The 64x64
+CU has no hypothesis, and its reserve is ``64 * 34 - 3 * 64 - 15 * 66 = 994``.
+The first 32x32 CU therefore enters with a chain rest of ``994 - 346 = 648``.
+Its full search runs beside its children and costs ``max(282, 346) + 4 = 350``
+in chain, so it is admitted while ``N + 350 + 648`` is within
+``GUARD_FALLBACK``. Its first child then enters with a chain rest of
+``648 + 4 + 346 - 136 = 862``. Had the full search been refused, the 32x32 CU
+would take its split alone, and its first child would enter with
+``648 + 346 - 136 = 858``, without ``H``. Without the choice the CTU's chain
+reserve would be ``4 * 216 = 864``.
 
 Hypotheses
 ~~~~~~~~~~
@@ -1272,17 +1302,17 @@ The fractal rows code 256x128 of a 256x192 mandelbrot picture at QP 27.
 Depth range, split      Budget   Period  Real   Count  Test
 ======================  =======  ======  =====  =====  ===================================
 {0,1}, split on         2,200    4,640   4,289  2,432  ``cycles_guard_noise_depth01``
-{0,1}, split on         2,200    4,693   4,599  2,432  ``cycles_guard_mandel_depth01``
-{0,1}, split on         2,200    3,963   3,652  2,432  ``second_candidate_64x64``
+{0,1}, split on         2,200    5,466   5,297  2,432  ``cycles_guard_mandel_depth01``
+{0,1}, split on         2,200    4,682   4,478  2,432  ``second_candidate_64x64``
 {1,2}, split on         1,984    6,216   6,068  2,564  ``cycles_guard_noise_depth12``
-{1,2}, split on         1,984    5,942   5,830  2,496  ``cycles_guard_mandel_depth12``
-{1,2}, split on         1,984    4,119   4,091  2,052  ``tu_split_on`` (fractal, QP 27)
-{1,2}, split off        1,984    2,723   2,674  1,126  ``tu_split_off`` (fractal, QP 27)
+{1,2}, split on         1,984    6,843   6,847  2,564  ``cycles_guard_mandel_depth12``
+{1,2}, split on         1,984    4,885   4,980  2,564  ``tu_split_on`` (fractal, QP 27)
+{1,2}, split off        1,984    3,679   3,727  1,728  ``tu_split_off`` (fractal, QP 27)
 {2,3}, split on         2,600    7,997   7,908  2,590  ``cycles_guard_noise_depth23``
-{2,3}, split on         2,600    6,868   6,764  2,596  ``cycles_guard_mandel_depth23``
+{2,3}, split on         2,600    8,457   8,483  2,600  ``cycles_guard_mandel_depth23``
 {3,4}, split on         2,624    4,703   4,640  2,596  ``cycles_guard_noise_depth34``
 {3,4}, split on         2,624    4,613   4,624  2,596  ``cycles_guard_mandel_depth34``
-reset range, split on   2,900    6,830   6,120  2,600  ``cycles_target_noise_reset``
+reset range, split on   2,900    6,806   6,038  2,432  ``cycles_target_noise_reset``
 ======================  =======  ======  =====  =====  ===================================
 
 The budgets are the architecture's rows for the worst case of each range
@@ -1315,10 +1345,10 @@ reset range    6,733 to 7,030 (seed 8)   7,832 (seed 5)  6,331 to 6,450  ``cycle
 The seed in parentheses names the picture of the highest figure. The worst
 period is the longest steady-state period of any CTU over the eight pictures,
 and the count is the same as on the test picture in every range. On the
-fractal the worst periods are 6,120, 7,505, 8,160 and 5,627 cycles in {0,1},
+fractal the worst periods are 6,108, 7,670, 9,878 and 5,627 cycles in {0,1},
 {1,2}, {2,3} and {3,4}.
 
-On average over each picture the real cycles are 1.8 to 3.2 times the
+On average over each picture the real cycles are 1.8 to 3.3 times the
 count, so its check
 (``NominalCheck``) stays off. The count charges the schedule of the
 specification, and the hardware does not run that schedule yet:
@@ -1343,11 +1373,12 @@ specification, and the hardware does not run that schedule yet:
 The {2,3} period of the noise picture rose from 5,806 cycles under the
 earlier count, because the reserve lets the transform split trial run in
 more CUs while the count charges it beside the children. The rough split
-choice leaves the streams of that picture in the two-depth ranges unchanged, and it
-shortens the fractal's periods, whose CUs it narrows to one side. The reset
-range also runs all five depths through tpz_rmd, whose 6,800 cycles per CTU
-at the largest caps with the rough split pass (see Rough search) hold its
-period.
+choice leaves the streams of that picture in the two-depth ranges unchanged.
+On the fractal a CU narrowed to its split searches both sides while its full
+search is admitted, so the {2,3} period is 8,457 cycles, against 6,868 when
+such a CU coded its split alone. The reset range also runs all five depths
+through tpz_rmd, whose 6,800 cycles per CTU at the largest caps with the rough
+split pass (see Rough search) hold its period.
 
 Rate tables and configuration
 -----------------------------

@@ -133,7 +133,10 @@ to another side codes other CU records, and the count and guard flags of the
 statistics beat follow the narrowed walk. The ``rough_split_`` tests hold
 floors on how often each side is kept, so a change that stops narrowing fails
 them. The checkers of tpz_rmd and tpz_tree carry its cover points (see
-Cover points).
+Cover points). Because the reserves follow the choice, tpz_tree_chk also
+works out the reserve of every CU the walk enters again, from the CU shapes
+and the choice bits of the candidate store, and compares the walk's
+registered reserves with it.
 
 Coverage
 --------
@@ -186,10 +189,9 @@ Checker                     Cover points
 ``tpz_tree_chk``            a CTU handed to tpz_out while it still holds the
                             other half, both lanes committing in one cycle,
                             results offered on both lanes in one cycle, a
-                            CU narrowed to its unsplit hypothesis, the child
-                            of a CU narrowed to its split and admitted, and
-                            a CU narrowed to its split that takes the
-                            fallback
+                            CU narrowed to its unsplit hypothesis, a CU
+                            narrowed to its split whose full search is
+                            admitted, and one that takes its split alone
 ``tpz_out_chk``             each stream stalled on a ``tlast`` beat, the
                             first beat of a picture's first packet with
                             ``tuser`` on each stream, a picture done

@@ -537,7 +537,7 @@ tpz_ctl                   39,568     -       0       +866 (current constraints)
 tpz_fetch                 52,714     5,847   65      +952
 tpz_out                   10,598     1,582   0       +1,494
 tpz_pre                   74,216     6,717   0       +449
-tpz_tree, edge stubbed    261,888    -       -       +169 (current constraints)
+tpz_tree, edge stubbed    261,528    25,611  92      +196 (current constraints)
 tpz_rmd, before           410,977    26,177  16      +353
 tpz_rmd                   408,096    -       16      +237 (current constraints)
 tpz_rdo_cache             12,893     726     48      +1,474
@@ -557,7 +557,7 @@ tpz_rdo_transpose, flops  368,000    66,291  0       +781
 tpz_rdo_scratch           86,522     10,572  56      +621
 tpz_tree_lanes            134,621    12,294  0       +571
 tpz_tree_edge             104,805    12,262  75      +813
-tpz_tree_walk             21,806     1,762   0       +692
+tpz_tree_walk             22,838     1,805   0       +299 (current constraints)
 tpz_tree_fin              1,211      153     0       +1,284
 tpz_tree_chroma, before   8,534      593     0       +935
 tpz_tree_chroma           17,009     1,362   0       +769

@@ -78,6 +78,29 @@ picture, and the CTU where it occurred. Target 1 of the requirements is
 3,000 cycles per CTU for a whole 2160p picture at a 200-cycle latency and 10%
 stalls on both streams.
 
+The rough split choice as first built made the reset range slower, so two
+sets of tests hold its period to the build before the choice, at the settings
+of ``cycles_target_noise_reset``. ``cycles_period_noise_reset`` holds the
+noise test picture, and ``cycles_period_noise_seed*_reset`` in ``make perf``
+hold every seeded noise picture to the largest figures of that build over the
+seeds. The harness compares the exact mean, which was 6,769.1 on the test
+picture (47,384 cycles over seven periods), so its mean budget is 6,769.2
+because a budget of 6,769 would fail the build the figure came from. Both sets
+are marked ``known=cycle-budget`` until the reset range is back within them.
+The figures below come from these rows run on each build. All eight seeds
+ran on the build before the choice, where the largest mean is that of seed 8
+(6,898.7) and the largest worst that of seed 5. Only seed 8 ran on the build
+with the choice as first built.
+
+=============================  ======  ======  ===========================
+Build                          Mean    Worst   Test
+=============================  ======  ======  ===========================
+before the rough split choice  6,769   6,959   ``cycles_period_noise_reset``
+before the rough split choice  6,899   7,800   ``cycles_period_noise_seed*_reset``
+choice as first built          6,830   7,487   ``cycles_period_noise_reset``
+choice as first built          7,030   7,701   ``cycles_period_noise_seed8_reset``
+=============================  ======  ======  ===========================
+
 Top-level tests
 ---------------
 
@@ -86,6 +109,18 @@ The pictures come from ffmpeg's lavfi sources (``dv/scripts/gen_pictures.sh``).
 reference takes when no neighbour is available. ``ramp``, ``saddle`` and
 ``ripple`` are smooth luma around that level (a shallow diagonal ramp,
 ``512 + x * y / 64`` and ``512 + 30 * sin(x / 4 + y / 8)``).
+
+``stripes60``, the picture of the ``quality_stripes60_*`` rows, holds stripes
+at 60 degrees with a period of 8 samples in every plane, each plane in its own
+coordinates. A sample is ``floor((0.5 + 0.5 * sin(2 * pi * (x * cos 60 + y *
+sin 60) / 8)) * max)``, with ``max`` 1,023 in the P010 file and 255 in the
+8-bit planar file. Each file comes from a graph at its own depth instead of a
+conversion of the other, so the first luma row reads 127, 176, 217, 245, 255,
+245, 217 and 176 in 8 bits. The rough split choice as first built came to
+1.74 to 2.12 times the J of the exhaustive search there (``make quality``),
+and the model of the current specification matches the exhaustive search
+exactly in all eight rows (``make quality-tool``, ``tpz_quality`` at the
+reset settings).
 
 ======================================  =======================================
 Test                                    What it shows
@@ -154,6 +189,10 @@ Test                                    What it shows
                                         and the 256x192 fractal at QP 27
                                         (its lower 256x128), every
                                         steady-state period held to 3,000
+``cycles_period_noise_reset``           the reset-range period of the noise
+                                        test picture held to that of the build
+                                        before the rough split choice (see
+                                        Measurements)
 ``other_rank_every_size``               a candidate other than the first wins
                                         at 8x8, 16x16, 32x32 and 64x64, at
                                         least 10, 6, 5 and 3 times
@@ -180,9 +219,10 @@ Test                                    What it shows
                                         with ``ROUGH_SPLIT`` clear
 ``rough_split_split_ripple``,           the rough split choice narrowing CUs to
 ``rough_split_fallback_mandel``,        the split, also at the lowest
-``rough_split_unsplit_mandel``          ``GUARD_FALLBACK`` where some of them
-                                        take the fallback, and to the unsplit
-                                        CU (see below)
+``rough_split_unsplit_mandel``          ``GUARD_FALLBACK`` in {0,4} and {1,4},
+                                        where some 32x32 CUs of {1,4} are
+                                        refused and take their split alone, and
+                                        to the unsplit CU (see below)
 ``rough_split_margin0_mandel``,         ``SPLIT_MARGIN`` 0 and 15 on the window
 ``rough_split_margin15_mandel``         of ``rough_split_unsplit_mandel``, so
                                         every CU keeps one side, or most keep
@@ -195,8 +235,8 @@ Test                                    What it shows
 ``13``, ``rough_split_depth24_saddle``  and {2,4}, at every size they allow
 ``rough_split_one_ctu``                 one CTU narrowed mostly to the unsplit
                                         CU and one where CUs narrowed to the
-                                        split take the fallback, also in the
-                                        short list
+                                        split take their split alone, also in
+                                        the short list
 ``rough_split_back_to_back``            pictures that change ``ROUGH_SPLIT``,
                                         ``SPLIT_MARGIN`` and the depth range
                                         under fetch stalls
@@ -238,11 +278,12 @@ Test                                    What it shows
                                         that reset leaves alone
 ``quality_*`` (``make quality``)        target 3 on one-CTU pictures (the
                                         fractal at 64 iterations, random flat
-                                        8x8 blocks and noise) at QPs 22, 27, 32
-                                        and 37 in both bit depths, with the
-                                        reset settings: ``--quality-limit
-                                        1.04`` fails a picture whose total J,
-                                        read from the block's header QPs and
+                                        8x8 blocks, noise and stripes at 60
+                                        degrees) at QPs 22, 27, 32 and 37 in
+                                        both bit depths, with the reset
+                                        settings: ``--quality-limit 1.04``
+                                        fails a picture whose total J, read
+                                        from the block's header QPs and
                                         trailers, is above 1.04 times that of
                                         the model's exhaustive search, and
                                         exits with 4 when that is its only
@@ -343,34 +384,62 @@ Whenever ``--expect-min`` is given, the harness works out the choice of every
 CU of depth 0 to 2 again from the model's rough search. It checks ``B`` of
 every PU it uses against the ``Jrmd`` of the PU's first candidate, folds the
 rough tree costs with the picture's own depth range, edges and margin, and
-fails the test when the model's choice of any CU differs. It also fails a test
-where the model splits a CU narrowed to its unsplit CU, or codes a CU narrowed
-to its split whole without taking the fallback. The counters below then count
-the CUs of depth 0 to 2 in the coded tree, those that hold a CU record of their
-own size or smaller.
+fails the test when the model's choice of any CU differs. A CU that takes its
+split alone leaves no CU record of its own, so the model also returns the CUs
+of depth 0 to 2 that took it. The harness fails a test where the model splits
+a CU narrowed to its unsplit CU, codes a CU narrowed to its split by the
+fallback, or codes one whole without searching both sides. A CU narrowed to
+its split must take its split alone inside a CU that runs beside its children.
+In the coded tree that is any enclosing CU with a 2Nx2N hypothesis that did
+not take its split alone, because such a CU coded its unsplit side and
+explored its split. Elsewhere the CU takes its split alone only when its full
+search was refused, so the harness fails a test where that happens in a CTU
+whose fallback flag is clear, and one where a CU not narrowed to its split
+takes its split alone. The counters below then count the CUs of depth 0 to 2 in
+the coded tree, those that hold a CU record of their own size or smaller.
 
-=====================  ========================================================
-Counter                CUs counted
-=====================  ========================================================
-``narrow_split``       narrowed to the split, which was admitted
-``narrow_fallback``    narrowed to the split and coded whole by the fallback
-``narrow_unsplit``     narrowed to the unsplit CU
-``narrow_both``        CUs with both sides that kept both
-``narrow64`` to        64x64, 32x32 and 16x16 CUs narrowed to either side
+========================  =====================================================
+Counter                   CUs counted
+========================  =====================================================
+``narrow_split``          narrowed to the split, whose full search was
+                          admitted, so both sides were coded
+``narrow_split_alone``    narrowed to the split inside a CU that runs beside
+                          its children, so the CU took its split alone without
+                          an admission
+``narrow_split_refused``  narrowed to the split, whose full search was refused,
+                          so the CU took its split alone
+``narrow_fallback``       narrowed to the unsplit CU or left with both sides,
+                          and coded by the fallback
+``narrow_unsplit``        narrowed to the unsplit CU
+``narrow_both``           CUs with both sides that kept both
+``narrow64`` to           64x64, 32x32 and 16x16 CUs narrowed to either side
 ``narrow16``
-``edge_cus``           CUs across the right or bottom picture edge
-``margin_ties``        CUs with both sides whose rough costs meet a bound of
-                       the margin exactly, so they keep both
-=====================  ========================================================
+``edge_cus``              CUs across the right or bottom picture edge
+``margin_ties``           CUs with both sides whose rough costs meet a bound of
+                          the margin exactly, so they keep both
+========================  =====================================================
 
 The ``rough_split_`` tests hold these counts, and the block must match the
-model bit for bit on them. A CU exactly on a bound of the margin is rare. The
-200x120 fractal in 8-bit planar at QP 22 and the saddle in {2,4} have one each,
-so three of the tests hold ``margin_ties`` at 1.
+model bit for bit on them. A 64x64 CU never takes its split alone, because no
+CU encloses it and its full search with nothing before it costs at most 2,180
+in chain, the largest chain reserve plus ``H``, and 896 in beats, which every
+accepted ``GUARD_FALLBACK`` holds. In the reset depth range an inside 64x64 CU
+that explores its split therefore runs beside its children, its narrowed 32x32
+and 16x16 CUs take their split alone at once, and ``narrow_split`` counts
+64x64 CUs only. A refusal needs a CU narrowed to its split that no CU running
+beside its children encloses, such as a 32x32 CU in {1,3} or {1,4}, or one in
+a CTU whose 64x64 CU crosses the picture edge.
+
+A CU exactly on a bound of the margin is rare. At the reset margin of 3 the
+200x120 fractal in 8-bit planar at QP 13 and a 128x64 window of the saddle in
+{2,4} at QP 14 have one each, so three of the tests hold ``margin_ties`` at 1.
 
 The counts of each test are in ``dv/tests/cases/speculation_stripes.txt``,
-``dv/tests/cases/search_paths.txt`` and
-``dv/tests/cases/chroma_after_luma.txt``.
+``dv/tests/cases/search_paths.txt``,
+``dv/tests/cases/chroma_after_luma.txt`` and
+``dv/tests/cases/rough_split.txt``. The floors of the ``rough_split_`` tests
+are about 80% of the model's counts in ``--model-only`` runs, and 1 where the
+model counts one or two.
 
 Seeds 104, 203 and 303 join ``random_mixed_*``, ``random_spec33_*`` and
 ``random_spec44_*``, and ``random_init_seed17`` (the stripes in {4,4} and
@@ -397,8 +466,10 @@ CTU), at an explicit 200-cycle latency and 10% stalls. The harness simulates abo
 checkers, so the 2160p picture will take about 14 minutes once it meets the
 target. ``cycles_guard_noise_seed*`` and ``cycles_target_noise_seed*`` code
 eight 256x128 pictures of seeded 10-bit noise in every two-depth range and the
-reset range at the settings of the ``cycles_guard_*`` tests, and ``make perf``
-also runs the ``layout_*`` rows of the tpz_fetch list, the worst bases and
+reset range at the settings of the ``cycles_guard_*`` tests,
+``cycles_period_noise_seed*_reset`` hold their reset-range periods to the
+build before the rough split choice (see Measurements), and ``make perf`` also
+runs the ``layout_*`` rows of the tpz_fetch list, the worst bases and
 strides of a layout sweep at a 200-cycle latency.
 
 Unit tests
@@ -412,8 +483,14 @@ Test                        What it shows
                             count and guard flags of hand-worked CTUs (the
                             specification's {3,4} example, a 64x64 CU in
                             {0,1}, a CTU at the picture edge, the range
-                            {1,3} and NxN alone), the refused guard limits,
-                            and its decode path against its own encoder
+                            {1,3} and NxN alone), the walk of a CTU narrowed
+                            to the split at four pairs of limits, with CUs
+                            that search both sides, take their split alone
+                            at once and are refused, the specification's
+                            stripes, whose 64x64 CU narrowed to the split
+                            searches both sides and wins, the refused guard
+                            limits, and its decode path against its own
+                            encoder
 ``test-fetch``              AXI burst shapes, 4 KB splits, pair and merged
                             bursts, at most eight outstanding, padded slot
                             contents and downsampled copies, descriptors and
@@ -424,8 +501,11 @@ Test                        What it shows
                             model's rough search in the depth ranges {0,1}
                             to {3,4} and 0 to 4, both bit depths, strong
                             smoothing, 200x120 edges, a mixed quadrant, short
-                            lists, reader stalls, reset in mid-picture, and
-                            the cycles per CTU at the largest caps
+                            lists, reader stalls, reset in mid-picture,
+                            one-CTU pictures with lists of one straight after
+                            CTUs with narrowed CUs, and the cycles per CTU at
+                            the largest caps, which must not change when
+                            ``ROUGH_SPLIT`` is cleared
 ==========================  ==================================================
 
 tpz_rdo unit tests

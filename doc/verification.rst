@@ -128,15 +128,20 @@ first against a second reading of the specification: whenever a top-level test
 counts the model's decisions, the harness works out the choice of every CU of
 depth 0 to 2 again from the model's rough costs and fails the test when the
 model's choice differs (see the test plan). The block's choice then shows in
-its streams, which must match the model's bit for bit, because a CU narrowed
-to another side codes other CU records, and the count and guard flags of the
-statistics beat follow the narrowed walk. The ``rough_split_`` tests hold
-floors on how often each side is kept, so a change that stops narrowing fails
-them. The checkers of tpz_rmd and tpz_tree carry its cover points (see
-Cover points). Because the reserves follow the choice, tpz_tree_chk also
-works out the reserve of every CU the walk enters again, from the CU shapes
-and the choice bits of the candidate store, and compares the walk's
-registered reserves with it.
+its streams, which must match the model's bit for bit. A CU narrowed to its
+unsplit hypothesis codes other CU records than one with both sides, and the
+count follows its shorter walk. A CU narrowed to its split takes its split
+alone at once, so it has no CU record of its own, codes its split flag as 1
+and adds nothing to the count. It also shows in the streams through its
+reserve, which the CUs walked before it hold in their rest. The harness checks
+the path of each such CU from the CU records and the model's list of the CUs
+that took their split alone. The ``rough_split_`` tests hold floors on how
+often each side is kept, so a change that stops narrowing fails them. The
+checkers of tpz_rmd and tpz_tree carry its cover points (see Cover points).
+Because the reserves follow the choice, tpz_tree_chk also works out the
+reserve of every CU the walk enters again, from the CU shapes and the choice
+bits of the candidate store, and compares the walk's registered reserves with
+it.
 
 Coverage
 --------
@@ -190,8 +195,8 @@ Checker                     Cover points
                             other half, both lanes committing in one cycle,
                             results offered on both lanes in one cycle, a
                             CU narrowed to its unsplit hypothesis, a CU
-                            narrowed to its split whose full search is
-                            admitted, and one that takes its split alone
+                            narrowed to its split that takes its split
+                            alone
 ``tpz_out_chk``             each stream stalled on a ``tlast`` beat, the
                             first beat of a picture's first packet with
                             ``tuser`` on each stream, a picture done
@@ -518,7 +523,7 @@ The ten worst endpoints are position registers (``s1_pos``) of the rough
 predictor, on paths from the state of tpz_rmd_score (worst -106.3 ps, total
 negative slack -2,085 ps over the design). These paths failed by 27.7 ps
 before the clock uncertainty of 100 ps was added, and the rough split choice
-is not on them (tpz_rmd_narrow has +1,327 ps in ``make synth-unit``). The
+is not on them (tpz_rmd_narrow has +471 ps in ``make synth-unit``). The
 lane predictors of tpz_rdo have -24.8 ps, against +94 ps before the
 uncertainty. Only the ten worst paths were read, all of them in tpz_rmd.
 
@@ -539,7 +544,7 @@ tpz_out                   10,598     1,582   0       +1,494
 tpz_pre                   74,216     6,717   0       +449
 tpz_tree, edge stubbed    261,528    25,611  92      +196 (current constraints)
 tpz_rmd, before           410,977    26,177  16      +353
-tpz_rmd                   408,096    -       16      +237 (current constraints)
+tpz_rmd                   403,319    28,542  16      +185 (current constraints)
 tpz_rdo_cache             12,893     726     48      +1,474
 tpz_rdo_pred              185,808    4,140   0       +602
 tpz_rdo_fwd               108,572    2,975   0       +499

@@ -79,8 +79,12 @@ module tpz_tree_chk
     // CU the walk enters (at cu_x4, cu_y4, cu_log2), its registered reserves and the CTU's settings.
     // The children's reserves come only for a CU with a hypothesis.
     input logic                              walk_entering,
-    input logic                              walk_narrow_split,
-    input logic                              walk_refused,
+    input logic                              walk_split_alone,
+    input logic                              walk_fallback,
+    input tpz_tree_pkg::nom_t                walk_add_chain,
+    input tpz_tree_pkg::nom_t                walk_add_beats,
+    input tpz_tree_pkg::nom_t                walk_rest_chain,
+    input tpz_tree_pkg::nom_t                walk_rest_beats,
     input tpz_tree_pkg::nom_t                walk_res_chain,
     input tpz_tree_pkg::nom_t                walk_res_beats,
     input tpz_tree_pkg::nom_t                walk_kids_chain,
@@ -188,13 +192,12 @@ module tpz_tree_chk
 
   // Rough split choice. We keep the choice that came with the last read of
   // every 2Nx2N PU of depths 0 to 2, which the walk makes before it enters
-  // the CU. A CU narrowed to its split never takes the fallback, one that
-  // takes its split alone is never evaluated, and nothing inside a CU
-  // narrowed to its unsplit hypothesis is evaluated.
+  // the CU. A CU narrowed to its split is never evaluated, because it takes
+  // its split alone, and nothing inside a CU narrowed to its unsplit
+  // hypothesis is evaluated.
   localparam logic [2:0][NarrowPuW-1:0] NarrowBase = {5'd5, 5'd1, 5'd0};
 
   narrow_e narrow_seen[NarrowPus];
-  logic [NarrowPus-1:0] alone_seen;
   logic cand_read_q;
   logic [PuIdxW-1:0] cand_pu_q;
   logic [1:0] cu_depth;
@@ -203,9 +206,6 @@ module tpz_tree_chk
   logic cu_narrow_split;
   logic cu_narrow_unsplit;
   logic cu_within_unsplit;
-  logic split_alone;
-
-  assign split_alone = walk_entering && walk_narrow_split && walk_refused;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -219,12 +219,8 @@ module tpz_tree_chk
   always_ff @(posedge clk) begin
     if (!rst_n || ctu_start) begin
       for (int i = 0; i < NarrowPus; i++) narrow_seen[i] <= NarrowNone;
-      alone_seen <= '0;
-    end else begin
-      if (cand_read_q && cand_pu_q < PuIdxW'(NarrowPus)) begin
-        narrow_seen[NarrowPuW'(cand_pu_q)] <= cand_narrow;
-      end
-      if (split_alone) alone_seen[cu_pu[cu_depth]] <= 1'b1;
+    end else if (cand_read_q && cand_pu_q < PuIdxW'(NarrowPus)) begin
+      narrow_seen[NarrowPuW'(cand_pu_q)] <= cand_narrow;
     end
   end
 
@@ -244,10 +240,8 @@ module tpz_tree_chk
 
   a_narrow_depth :
   assert property (!(cand_read_q && cand_pu_q >= PuIdxW'(NarrowPus) && cand_narrow != NarrowNone));
-  a_narrow_split_no_fallback :
-  assert property (!(cu_start && cu_narrow_split && cu_fallback));
-  a_split_alone_not_evaluated :
-  assert property (!(cu_start && cu_depth != 2'd3 && alone_seen[cu_pu[cu_depth]]));
+  a_narrow_split_not_evaluated :
+  assert property (!(cu_start && cu_narrow_split));
   a_narrow_unsplit_no_split :
   assert property (!(cu_start && cu_within_unsplit));
 
@@ -259,12 +253,16 @@ module tpz_tree_chk
       && (cand_narrow == NarrowSplit) != cand_narrowed_split[NarrowPuW'(cand_pu_q)]));
   a_narrowed_split_shape :
   assert property (!(walk_entering && cu_depth != 2'd3
-      && walk_narrow_split != cand_narrowed_split[cu_pu[cu_depth]]));
+      && walk_split_alone != cand_narrowed_split[cu_pu[cu_depth]]));
 
-  c_narrow_split_full :
-  cover property (cu_start && cu_narrow_split);
+  // A CU narrowed to its split takes its split alone on entry, whatever the
+  // guard, with nothing counted and no fallback
+  a_split_alone_at_once :
+  assert property (!(walk_entering && walk_split_alone
+      && (walk_fallback || walk_add_chain != '0 || walk_add_beats != '0)));
+
   c_narrow_split_alone :
-  cover property (split_alone);
+  cover property (walk_entering && walk_split_alone);
   c_narrow_unsplit :
   cover property (cu_start && cu_narrow_unsplit && !cu_fallback);
 
@@ -339,6 +337,49 @@ module tpz_tree_chk
   a_kids_reserve :
   assert property (!(walk_entering && cu_depth != 2'd3 && cu_has_2n
       && int'(walk_kids_chain) != kids_chain));
+
+  // Rest of every CU below the 64x64 CU: its parent's rest, the reserves of
+  // the siblings after it, and H in the chain when the parent codes an
+  // unsplit hypothesis, so never after a split alone
+  localparam int DecisionCost = 4;
+
+  int parent_rest_chain[3];
+  int parent_rest_beats[3];
+  logic parent_codes[3];
+  int later_chain;
+  int later_beats;
+  int rest_chain;
+  int rest_beats;
+
+  always_ff @(posedge clk) begin
+    if (walk_entering && cu_depth != 2'd3) begin
+      parent_rest_chain[cu_depth] <= int'(walk_rest_chain);
+      parent_rest_beats[cu_depth] <= int'(walk_rest_beats);
+      parent_codes[cu_depth] <= cu_has_2n && !walk_split_alone;
+    end
+  end
+
+  always_comb begin
+    later_chain = 0;
+    later_beats = 0;
+    for (int j = 1; j < 4; j++) begin
+      if ((entered & 3) < j) begin
+        later_chain += reserve_chain[cu_depth][(entered&~3)+j];
+        later_beats += reserve_beats[cu_depth][(entered&~3)+j];
+      end
+    end
+    rest_chain = 0;
+    rest_beats = 0;
+    if (cu_depth != 2'd0) begin
+      rest_chain = parent_rest_chain[cu_depth-1] + later_chain
+          + (parent_codes[cu_depth-1] ? DecisionCost : 0);
+      rest_beats = parent_rest_beats[cu_depth-1] + later_beats;
+    end
+  end
+
+  a_rest :
+  assert property (!(walk_entering && (int'(walk_rest_chain) != rest_chain
+      || int'(walk_rest_beats) != rest_beats)));
 
   // The count stays within GUARD_FALLBACK, because PUSH ensures that the CTU's reserve fits
   a_count_within_limit :

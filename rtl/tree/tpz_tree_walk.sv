@@ -186,8 +186,6 @@ module tpz_tree_walk
   logic enter_side;
   logic narrow_ok;
   logic narrow_unsplit;
-  logic narrow_split;
-  logic refused;
   logic split_alone;
   logic fallback_now;
   logic split_try;
@@ -200,17 +198,15 @@ module tpz_tree_walk
   assign enter_may_split = !enter_inside || (depth != 2'd3 && 3'(depth) < depth_max);
   assign enter_explore = enter_may_split && !narrow_unsplit;
   assign enter_side = enter_hyp && enter_explore && !side_open;
-  assign split_try = tu_split && enter_2n && !enter_nxn_any;
+  assign split_try = tu_split && enter_2n && !enter_nxn_any && !split_alone;
 
   // Rough split choice, read with the CU's 2Nx2N entry in the cycle before
-  // entry. A CU narrowed to its split whose full search is refused takes its
-  // split alone and is walked like a CU without a hypothesis. It needs no
-  // admission, because its reserve is already its children's.
+  // entry. A CU narrowed to its split takes its split alone and is walked like
+  // a CU without a hypothesis. It needs no admission, because its reserve is
+  // already its children's.
   assign narrow_ok = enter_2n && enter_may_split;
   assign narrow_unsplit = narrow_ok && cand_rd.narrow == NarrowUnsplit;
-  assign narrow_split = narrow_ok && cand_rd.narrow == NarrowSplit;
-  assign split_alone = refused && narrow_split;
-  assign fallback_now = refused && !narrow_split;
+  assign split_alone = narrow_ok && cand_rd.narrow == NarrowSplit;
 
   // Reserves of the next CU and of its children, registered on the way into it
   logic [3:0] next_x4;
@@ -285,7 +281,7 @@ module tpz_tree_walk
         && now_beats + total_beats + left_beats <= NomW'({limit, 1'b0});
   endfunction
 
-  assign refused = enter_hyp && !admit(
+  assign fallback_now = enter_hyp && !split_alone && !admit(
       nom,
       beats,
       full_chain,
@@ -528,14 +524,14 @@ module tpz_tree_walk
             ret_add <= 1'b0;
             state   <= StReturn;
           end else begin
-            if (refused) fallback_hit <= 1'b1;
-            if (split_try && !refused && !split_now) split_hit <= 1'b1;
+            if (fallback_now) fallback_hit <= 1'b1;
+            if (split_try && !fallback_now && !split_now) split_hit <= 1'b1;
             frame[depth].has_2n <= enter_2n && !split_alone;
             frame[depth].has_nxn <= enter_nxn;
             frame[depth].explore <= enter_explore && !fallback_now;
             frame[depth].fallback <= fallback_now;
-            frame[depth].tu <= split_try && !refused && split_now;
-            frame[depth].beside <= enter_side && !refused;
+            frame[depth].tu <= split_try && !fallback_now && split_now;
+            frame[depth].beside <= enter_side && !fallback_now && !split_alone;
             frame[depth].rest_chain <= rest_chain;
             frame[depth].rest_beats <= rest_beats;
             frame[depth].rsum_chain <= enter_hyp ? kids_chain : enter_res_chain;

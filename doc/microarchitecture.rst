@@ -853,32 +853,36 @@ read port and ``narrowed_split`` agree on every CU the walk enters.
 
 * A CU narrowed to its unsplit hypothesis is walked as one that explores no
   split.
-* A CU narrowed to its split tries its full search exactly like a CU with both
-  sides, with the same costs, the same transform split admission, and beside
-  its children unless a CU above it runs beside its own. Only its reserve
-  differs, which is the sum of its children's.
-* When the full search of a CU narrowed to its split is refused, the CU takes
-  its split alone. Its frame drops the 2Nx2N hypothesis and it adds nothing
-  to the count, so it is walked like a CU without a hypothesis. Its children
-  then see no ``H`` in their rest, its split flag goes out as 1 and it never
-  runs beside its children. It needs no admission of its own, because its
-  reserve is already its children's. The fallback flag is set as for a CU that
-  takes the fallback.
+* A CU narrowed to its split takes its split alone on entry, whatever the
+  guard. Its frame drops the 2Nx2N hypothesis, and it skips the admission and
+  adds nothing to the count, so it is walked like a CU without a hypothesis.
+  Its children then see no ``H`` in their rest, its split flag goes out as 1,
+  it never runs beside its children and it sets neither guard flag. Its
+  reserve is already the sum of its children's, so the count stays within
+  the limit. The walk still reads its 2Nx2N entry, which keeps the walk's
+  cycles per CU as they were.
+* Every other CU with a hypothesis is admitted as without the choice and
+  takes the fallback when its full search is refused.
 
-For example, take a whole CTU of depth range {1,3} in which the rough split
+tpz_rmd narrows no CU to its split whose parent lacks a 2Nx2N hypothesis,
+which leaves out the CUs of depth ``DEPTH_MIN`` and those whose parent crosses
+the picture edge. A CU narrowed to its split therefore always lies inside a
+CU that runs beside its children.
+
+For example, take a whole CTU of depth range {0,3} in which the rough split
 choice narrows the first 32x32 CU and its first 16x16 child to their split,
 and no other CU. The first 32x32 CU is not coded whole, and of its children
 only the last three are, so its chain reserve is ``16 * 34 - 3 * 66 = 346``,
-its fallback 216 plus the extras 64 and 66 of the two narrowed CUs. The 64x64
-CU has no hypothesis, and its reserve is ``64 * 34 - 3 * 64 - 15 * 66 = 994``.
-The first 32x32 CU therefore enters with a chain rest of ``994 - 346 = 648``.
-Its full search runs beside its children and costs ``max(282, 346) + 4 = 350``
-in chain, so it is admitted while ``N + 350 + 648`` is within
-``GUARD_FALLBACK``. Its first child then enters with a chain rest of
-``648 + 4 + 346 - 136 = 862``. Had the full search been refused, the 32x32 CU
-would take its split alone, and its first child would enter with
-``648 + 346 - 136 = 858``, without ``H``. Without the choice the CTU's chain
-reserve would be ``4 * 216 = 864``.
+its fallback 216 plus the extras 64 and 66 of the two narrowed CUs. The
+64x64 CU keeps its own reserve of 852, its fallback, but its children's chain
+reserve is ``64 * 34 - 3 * 64 - 15 * 66 = 994`` rather than ``4 * 216 = 864``.
+Its full search runs beside its children and costs ``max(1,064, 994) + 4 =
+1,068`` in chain, within every ``GUARD_FALLBACK`` that PUSH accepts. The first 32x32 CU enters with a
+chain rest of ``994 + 4 - 346 = 652``, which holds ``H`` for the 64x64 CU's
+decision. It takes its split alone and adds nothing, and its first child
+enters with ``652 + 346 - 136 = 862``, without ``H``. That 16x16 CU takes its
+split alone too, so its first 8x8 CU enters with ``862 + 136 - 34 = 964``
+and is admitted while ``N + 34 + 964`` is within ``GUARD_FALLBACK``.
 
 Hypotheses
 ~~~~~~~~~~
@@ -1320,18 +1324,18 @@ The fractal rows code 256x128 of a 256x192 mandelbrot picture at QP 27.
 ======================  =======  ======  =====  =====  ===================================
 Depth range, split      Budget   Period  Real   Count  Test
 ======================  =======  ======  =====  =====  ===================================
-{0,1}, split on         2,200    4,640   4,289  2,432  ``cycles_guard_noise_depth01``
+{0,1}, split on         2,200    4,639   4,289  2,432  ``cycles_guard_noise_depth01``
 {0,1}, split on         2,200    5,466   5,297  2,432  ``cycles_guard_mandel_depth01``
-{0,1}, split on         2,200    4,682   4,478  2,432  ``second_candidate_64x64``
+{0,1}, split on         2,200    4,681   4,478  2,432  ``second_candidate_64x64``
 {1,2}, split on         1,984    6,216   6,068  2,564  ``cycles_guard_noise_depth12``
 {1,2}, split on         1,984    6,843   6,847  2,564  ``cycles_guard_mandel_depth12``
-{1,2}, split on         1,984    4,885   4,980  2,564  ``tu_split_on`` (fractal, QP 27)
-{1,2}, split off        1,984    3,679   3,727  1,728  ``tu_split_off`` (fractal, QP 27)
-{2,3}, split on         2,600    7,997   7,908  2,590  ``cycles_guard_noise_depth23``
-{2,3}, split on         2,600    8,457   8,483  2,600  ``cycles_guard_mandel_depth23``
+{1,2}, split on         1,984    4,882   4,979  2,564  ``tu_split_on`` (fractal, QP 27)
+{1,2}, split off        1,984    3,678   3,727  1,728  ``tu_split_off`` (fractal, QP 27)
+{2,3}, split on         2,600    7,996   7,908  2,590  ``cycles_guard_noise_depth23``
+{2,3}, split on         2,600    8,208   8,195  2,590  ``cycles_guard_mandel_depth23``
 {3,4}, split on         2,624    4,703   4,640  2,596  ``cycles_guard_noise_depth34``
 {3,4}, split on         2,624    4,613   4,624  2,596  ``cycles_guard_mandel_depth34``
-reset range, split on   2,900    6,806   6,038  2,432  ``cycles_target_noise_reset``
+reset range, split on   2,900    6,769   6,038  2,432  ``cycles_target_noise_reset``
 ======================  =======  ======  =====  =====  ===================================
 
 The budgets are the architecture's rows for the worst case of each range
@@ -1364,7 +1368,7 @@ reset range    6,733 to 7,030 (seed 8)   7,832 (seed 5)  6,331 to 6,450  ``cycle
 The seed in parentheses names the picture of the highest figure. The worst
 period is the longest steady-state period of any CTU over the eight pictures,
 and the count is the same as on the test picture in every range. On the
-fractal the worst periods are 6,108, 7,670, 9,878 and 5,627 cycles in {0,1},
+fractal the worst periods are 6,107, 7,669, 9,064 and 5,628 cycles in {0,1},
 {1,2}, {2,3} and {3,4}.
 
 On average over each picture the real cycles are 1.8 to 3.3 times the
@@ -1392,10 +1396,12 @@ specification, and the hardware does not run that schedule yet:
 The {2,3} period of the noise picture rose from 5,806 cycles under the
 earlier count, because the reserve lets the transform split trial run in
 more CUs while the count charges it beside the children. The rough split
-choice leaves the streams of that picture in the two-depth ranges unchanged, and it
-shortens the fractal's periods, whose CUs it narrows to one side. The reset
-range also runs all five depths through tpz_rmd, whose 6,763 cycles per CTU
-at the largest caps (see Rough search) hold its period.
+choice leaves the streams of that picture in the two-depth ranges unchanged.
+In those ranges it narrows the fractal's CUs only to their unsplit
+hypothesis, because the parents of the narrowed CUs have no 2Nx2N
+hypothesis, and this shortens the fractal's {2,3} period. The reset range
+also runs all five depths through tpz_rmd, whose 6,763 cycles per CTU at the
+largest caps (see Rough search) hold its period.
 
 Rate tables and configuration
 -----------------------------

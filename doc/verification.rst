@@ -141,7 +141,10 @@ checkers of tpz_rmd and tpz_tree carry its cover points (see Cover points).
 Because the reserves follow the choice, tpz_tree_chk also works out the
 reserve of every CU the walk enters again, from the CU shapes and the choice
 bits of the candidate store, and compares the walk's registered reserves with
-it.
+it. It checks the rest of every CU the same way, from its parent's rest and
+the reserves of its later siblings, with ``H`` only where the parent codes an
+unsplit hypothesis. A CU narrowed to its split must add nothing to the count
+on entry, never take the fallback and never be evaluated.
 
 Coverage
 --------

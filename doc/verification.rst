@@ -140,6 +140,13 @@ hold floors on how often each side is kept and how often a CU that keeps one
 side or both takes the fallback, so a change that stops narrowing fails them.
 The checkers of tpz_rmd and tpz_tree carry its cover points (see Cover
 points).
+Because the reserves follow the choice, tpz_tree_chk also works out the
+reserve of every CU the walk enters again, from the CU shapes and the choice
+bits of the candidate store, and compares the walk's registered reserves with
+it. It checks the rest of every CU the same way, from its parent's rest and
+the reserves of its later siblings, with ``H`` only where the parent codes an
+unsplit hypothesis. A CU narrowed to its split must add nothing to the count
+on entry, never take the fallback and never be evaluated.
 
 Coverage
 --------
@@ -540,7 +547,7 @@ tpz_ctl                   39,568     -       0       +866 (current constraints)
 tpz_fetch                 52,714     5,847   65      +952
 tpz_out                   10,598     1,582   0       +1,494
 tpz_pre                   74,216     6,717   0       +449
-tpz_tree, edge stubbed    261,888    -       -       +169 (current constraints)
+tpz_tree, edge stubbed    261,528    25,611  92      +196 (current constraints)
 tpz_rmd, before           410,977    26,177  16      +353
 tpz_rmd                   403,319    28,542  16      +185 (current constraints)
 tpz_rdo_cache             12,893     726     48      +1,474
@@ -560,7 +567,7 @@ tpz_rdo_transpose, flops  368,000    66,291  0       +781
 tpz_rdo_scratch           86,522     10,572  56      +621
 tpz_tree_lanes            134,621    12,294  0       +571
 tpz_tree_edge             104,805    12,262  75      +813
-tpz_tree_walk             21,806     1,762   0       +692
+tpz_tree_walk             22,838     1,805   0       +299 (current constraints)
 tpz_tree_fin              1,211      153     0       +1,284
 tpz_tree_chroma, before   8,534      593     0       +935
 tpz_tree_chroma           17,009     1,362   0       +769

@@ -256,9 +256,9 @@ parent's ``B`` is read, the cheaper side and the difference are formed,
 ``SPLIT_MARGIN`` times the cheaper side is built from four shifted terms, and
 the CU is narrowed to the cheaper side when 16 times the difference beats
 that product. This is the rule of the specification rearranged so that only
-the cheaper side is multiplied. A CU whose own parent PU was not searched
-has no parent with a 2Nx2N hypothesis, so where its children are cheaper it
-keeps ``NarrowNone`` instead of the split. The choice goes into
+the cheaper side is multiplied. A CU whose parent PU was not searched has no
+parent with a 2Nx2N hypothesis, so it keeps ``NarrowNone`` whatever its costs.
+The choice goes into
 the CTU's half of the candidate store, and the cheaper side, the parent's
 ``T``, is registered and added into the sum of its own parent in the next
 cycle in the same way. A CU that was not searched is not decided and keeps

@@ -180,7 +180,7 @@ module tpz_rmd_narrow
   assign node_loses = {node_diff, 4'd0} > node_scaled;
 
   // Only a CU whose parent has a 2Nx2N hypothesis, whose PU is searched,
-  // is narrowed to its split
+  // is narrowed
   logic [NarrowPuW-1:0] parent_pu;
   logic parent_searched;
 
@@ -193,8 +193,7 @@ module tpz_rmd_narrow
 
   always_comb begin
     choice_wr_value = NarrowNone;
-    if (node_loses && node_unsplit) choice_wr_value = NarrowUnsplit;
-    else if (node_loses && parent_searched) choice_wr_value = NarrowSplit;
+    if (node_loses && parent_searched) choice_wr_value = node_unsplit ? NarrowUnsplit : NarrowSplit;
   end
 
   always_ff @(posedge clk) begin

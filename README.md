@@ -56,8 +56,9 @@ except where a line below says otherwise.
   a 35-mode predictor at 32 samples per cycle with smoothing and strong
   smoothing, 4x4 and 8x8 Hadamard SATD with half SATD for 64x64 and 32x32
   PUs, a sorted candidate store, and the rough split choice, which narrows
-  each CU from 64x64 to 16x16 to its split, its unsplit CU or both by the
-  rough costs of its CTU
+  each 32x32 and 16x16 CU whose parent has a 2Nx2N hypothesis to its split,
+  its unsplit CU or both by the rough costs of its CTU, decided while the
+  CTU is ranked
 - two RDO lanes at 16 samples per cycle with prediction in all 35 modes,
   forward and inverse 4x4 DST and 4- to 32-point DCT with constant products
   as shift-and-add and the 32-point odd part folded over two beats,
@@ -143,16 +144,16 @@ build.
 | Model self-tests | 459 passed, 0 failed | `make test-model` |
 | Top-level tests, bit-exact with all three invariants, 200-cycle latency and 10% stalls by default | 88 passed, 0 failed, 15 known failures (the cycle budgets below) | `make test-top` |
 | tpz_rdo unit tests | 49 passed, 0 failed | `make test-rdo` |
-| tpz_rmd unit tests, with every rough split choice compared with the model | 20 passed, 0 failed | `make test-rmd` |
+| tpz_rmd unit tests, with every rough split choice compared with the model and every CTU's cycles equal with `ROUGH_SPLIT` set and clear | 21 passed, 0 failed | `make test-rmd` |
 | tpz_fetch unit tests | 17 passed, 0 failed | `make test-fetch` |
 | RAM wrapper tests, behavioural against macro tiling | 18 passed, 0 failed | `make test-ram` |
-| Total J against the model's exhaustive search, one-CTU pictures at QP 22 / 27 / 32 / 37, BD 10 from P010 and BD 8 from 8-bit planar, reset settings (target 3: at most 1.04) | fractal of 64 iterations 1.49 / 1.49 / 1.48 / 1.37 and 1.51 / 1.46 / 1.42 / 1.37, random flat 8x8 blocks 1.47 / 1.34 / 1.28 / 1.22 and 1.46 / 1.36 / 1.28 / 1.22, noise 1.00 at every QP; 8 passed, 16 known failures | `make quality` |
-| The same with `ROUGH_SPLIT` clear, the search before the rough split choice | fractal 2.18 to 2.47, blocks 1.83 to 2.96, noise 1.00 | `make quality-tool` (`tpz_quality` with `rough_split=0`) |
-| The same in the model with both guard limits at 3,100, which admits every CU of the fractal and block pictures (nominal count at most 3,076), and the same at 65,535 | fractal 1.074 / 1.072 / 1.091 / 1.106 and 1.088 / 1.047 / 1.091 / 1.136, blocks 1.023 / 1.023 / 1.033 / 1.050 and 1.030 / 1.041 / 1.039 / 1.052 (five of the eight block pictures within 1.04), noise 1.000 to 1.002; the same for fractal and blocks at 65,535 | `make quality-tool` (`tpz_quality` with `guard=3100` and `guard=65535`) |
-| CTU period, test picture of 10-bit noise (noise_256x128, whose geq noise repeats a 14-row strip and has Cb equal to Cr) at QP 22, 200-cycle latency and 10% stalls, default guard limits, depths {3,4} / {2,3} / {1,2} / {0,1} / reset range (target 3,000) | mean 4,703 / 7,997 / 6,216 / 4,640 / 6,830, worst 4,785 / 8,205 / 6,351 / 4,739 / 7,487 cycles | `make test-top` (cycles_guard_noise_depth34, 23, 12, 01, cycles_target_noise_reset) |
-| The same on eight 256x128 pictures of seeded 10-bit noise (noise_seed1 to noise_seed8, geq's random state seeded in every row with st()), largest over the seeds | mean 4,756 / 8,144 / 6,640 / 5,182 / 7,030 (seeds 1, 7, 1, 1, 8), worst 4,874 / 8,403 / 7,121 / 6,160 / 7,832 cycles (seeds 1, 7, 5, 5, 5) | `make perf` (cycles_guard_noise_seed*, cycles_target_noise_seed*) |
-| The same on the fractal at QP 27, {3,4} / {2,3} / {1,2} / {0,1} | mean 4,613 / 6,868 / 5,942 / 4,693, worst 5,627 / 8,160 / 7,505 / 6,120 cycles | `make test-top` (cycles_guard_mandel_*) |
-| Nominal count of the noise CTUs, and the encoder's real cycles from first job to last result | count 2,596 / 2,590 / 2,564 / 2,432 / 2,600 at most (2,453 mean in the reset range), never above GUARD_FALLBACK; real 4,640 / 7,908 / 6,068 / 4,289 / 6,120 mean | `make test-top` (same tests, tpz_tree_chk) |
+| Total J against the model's exhaustive search, one-CTU pictures at QP 22 / 27 / 32 / 37, BD 10 from P010 and BD 8 from 8-bit planar, reset settings (target 3: at most 1.04) | fractal of 64 iterations 1.39 / 1.36 / 1.28 / 1.44 and 1.31 / 1.26 / 1.46 / 1.44, random flat 8x8 blocks 1.19 / 1.16 / 1.39 / 1.29 and 1.20 / 1.50 / 1.38 / 1.30, 60-degree stripes of period 8 and noise 1.00 at every QP; 16 passed, 16 known failures | `make quality` |
+| The same with `ROUGH_SPLIT` clear, the search before the rough split choice | fractal 2.18 to 2.47, blocks 1.83 to 2.96, stripes and noise 1.00 | `make quality-tool` (`tpz_quality` with `rough_split=0`) |
+| The same in the model with both guard limits at 3,100, and at 65,535 | at 3,100: fractal 1.07 / 1.07 / 1.12 / 1.21 and 1.12 / 1.08 / 1.12 / 1.27, blocks 1.02 / 1.02 / 1.39 / 1.29 and 1.03 / 1.50 / 1.38 / 1.30; at 65,535: fractal 1.07 / 1.07 / 1.09 / 1.11 and 1.09 / 1.05 / 1.09 / 1.14, blocks 1.02 / 1.02 / 1.03 / 1.05 and 1.03 / 1.04 / 1.04 / 1.05; stripes and noise 1.00 at both | `make quality-tool` (`tpz_quality` with `guard=3100` and `guard=65535`) |
+| CTU period, test picture of 10-bit noise (noise_256x128, whose geq noise repeats a 14-row strip and has Cb equal to Cr) at QP 22, 200-cycle latency and 10% stalls, default guard limits, depths {3,4} / {2,3} / {1,2} / {0,1} / reset range (target 3,000) | mean 4,703 / 7,996 / 6,216 / 4,639 / 6,769, worst 4,784 / 8,206 / 6,349 / 4,739 / 6,959 cycles | `make test-top` (cycles_guard_noise_depth34, 23, 12, 01, cycles_target_noise_reset, cycles_period_noise_reset) |
+| The same on eight 256x128 pictures of seeded 10-bit noise (noise_seed1 to noise_seed8, geq's random state seeded in every row with st()), largest over the seeds | reset range: mean 6,717 to 6,899, worst 7,014 to 7,800 (largest seeds 8 and 5). The two-depth rows, searched as with `ROUGH_SPLIT` clear, were measured on the build before the rough split choice: mean 4,756 / 8,144 / 6,640 / 5,182, worst 4,874 / 8,401 / 7,120 / 6,159 cycles (seeds 1, 7, 1, 1 and 1, 7, 5, 5) | `make perf` (cycles_period_noise_seed*; cycles_guard_noise_seed* not run on this build) |
+| The same on the fractal at QP 27, {3,4} / {2,3} / {1,2} / {0,1} | mean 4,613 / 8,362 / 6,935 / 5,466, worst 5,628 / 9,061 / 7,669 / 6,107 cycles | `make test-top` (cycles_guard_mandel_*) |
+| Nominal count of the noise CTUs, and the encoder's real cycles from first job to last result | count 2,596 / 2,590 / 2,564 / 2,432 / 2,432, never above GUARD_FALLBACK; real 4,640 / 7,908 / 6,068 / 4,289 / 6,120 mean | `make test-top` (same tests, tpz_tree_chk) |
 | RDO lane latency of a chain job from the first prediction beat (accept + 4), 4x4 block path / 8x8 / 16x16 / 32x32 (limits 28, 64, 210) | 9 / 28 / 64 / 210 cycles, also behind one or two background blocks of any size, and the same from the first offer | `make test-rdo` (latency_*) |
 | Issue of a dependent job, result taken to job on the lane port (architecture: 2) | at most 2 cycles for every request offered before its result, 4 cycles for one offered after it, as chroma blocks and the next 32x32 block of a candidate still are | `make test-top` (tpz_tree_chk, a_issue_delay) |
 | 4x4 loop turn, first prediction beat of one loop job to that of a job spliced from it (architecture: 9) | 9 cycles, 10 for the second job of a lane's pair, also with blocks predicted on both lanes; asserted on every loop job whose original was loaded when it was taken | `make test-rdo` (loop_chain*) |
@@ -162,8 +163,8 @@ build.
 | Mean fetch period per CTU of a picture (descriptor interval from its third CTU on) at 200-cycle latency, over a sweep of 3,780 runs: sizes 64x512, 128x512, 192x512, 200x512, 256x512, 320x384, 640x192, 1000x128, 1216x128, 1280x128, 1352x128, 1920x128, 3840x64 and 4096x64; strides the packed stride plus 64k bytes for k from 0 to 64 on both planes together, and 40 to 120 random pairs of 64-byte multiples per size; seven pictures a run with the luma base 0 to 384 bytes past a 4 KB boundary in steps of 64, Cb 64 and Cr 128 bytes further; worst rows, P010 / 8-bit planar | 1,337 / 1,631 at 1280x128, 1,360 / 1,648 at most over the swept sizes of an even number of CTU columns (1920x128 / 4096x64), 1,405 / 1,717 at 1216x128 and 2,618 / 3,248 at 64x512. In this measure the 8-bit budget held on every swept picture of an even number of CTU columns, and the P010 budget on those whose luma base and stride are also multiples of 256 bytes, up to 1,352 wide. These figures are not bounds for other sizes, strides or bases, nor for the period of one CTU pair (see Known issues) | `make perf` (layout_*, the worst rows of the sweep) |
 | Whole design at 2,600 ps, slow corner, setup only, before placement with paths from `rst_n` cut (the reset net is not buffered yet), with clock uncertainty, transition, driving cell and load, 35 of 35 blocks synthesized (cells, flops, macros, area, worst slack) | 4,142,727 cells, 229,816 flops, 522 macros, 611,601 um2, -106.3 ps; table per unit in `doc/verification.rst` | `make synth` (steps `synth-elab`, `synth-blocks`, `synth-time`) |
 | Place and route of tpz_out (11,460 cells), stock OpenROAD flow to detailed route, extracted parasitics, setup and hold at the slow (WC) and fast (BC) corners with `rst_n` timed | every net routed, no router DRC violation, setup +897.2 / +1,352.1 ps and hold +70.7 / +31.5 ps at WC / BC | `make pnr` |
-| Place and route of tpz_ctl (51,954 cells after global route), with the rough split fields | fails: detailed route runs out of memory at 11.8 GB under the 12 GB cap; after global route, setup +2.9 ps at `prdata[23]` and hold +32.4 ps | `make pnr` (`PNR_UNITS=tpz_ctl`) |
-| Gate-level reset from X in Icarus, every control output known after reset | tpz_out routed netlist, 8 outputs; tpz_ctl synthesized netlist, 4 outputs | `make gl-reset` (`GL_STAGE=synth` for tpz_ctl) |
+| Place and route of tpz_ctl, reset margin 3 | fails: detailed route runs out of memory at 15.8 GB under a 16 GB cap; after global route, setup +3.4 ps | `make pnr` (`PNR_UNITS=tpz_ctl PNR_CORES=2 PNR_MEMORY_KB=16000000`) |
+| Gate-level reset from X in Icarus, every control output known after reset | tpz_out routed netlist, 8 outputs; tpz_ctl synthesized netlist with the reset margin of 3, 4 outputs | `make gl-reset` (`GL_STAGE=synth` for tpz_ctl) |
 | Formal proofs, unbounded | 5 of 5 proved | `make formal` |
 | Line / branch coverage of the RTL over the top-level tests | 97.3% / 97.6% | `make coverage` |
 | Test plan cover points hit | 45 of 45, none excluded | `make coverage` |
@@ -203,40 +204,30 @@ Targets not met:
 - tpz_rmd takes 6,763 cycles per CTU over the whole depth range at the
   largest caps (`make test-rmd`), which the reset settings use until
   tpz_pre's ranges are wired in. Every two-depth range is under 2,900.
-- The rough split choice lengthened the reset-range period of the noise test
-  picture from 6,769 to 6,830 cycles on average and from 6,959 to 7,487 for
-  the worst CTU (`make test-top`, cycles_target_noise_reset), and over the
-  eight seeded noise pictures the largest mean from 6,899 to 7,030 and the
-  worst CTU from 7,800 to 7,832 (`make perf`, cycles_target_noise_seed*).
-  These runs were made at a margin of 2 and while a pass of tpz_rmd after
-  the ranking added 37 cycles to the CTU time, which tpz_rmd sets in that
-  range, and the count, no longer spent on both sides of the first splits,
-  admitted more work in some CTUs (2,453 mean against 2,432). The choice now
-  adds no cycle to tpz_rmd (`make test-rmd`). Run outside the make targets
-  at the margin of 3, it leaves that picture's streams and the end cycle of
-  every syntax packet unchanged (6,769 mean, 6,959 worst), where the build
-  with the pass ended each packet about 37 cycles per CTU later (6,806 and
-  6,994). The periods of the make targets have not been measured again. The
-  two-depth rows of the same picture and of the seeded pictures move by at
-  most 2 cycles, and those of the fractal shorten by up to 1,494 cycles on
-  average.
 - Target 3 is missed. At the reset settings the total J of the one-CTU
-  quality pictures is 1.37 to 1.51 times that of the model's exhaustive
-  search on the fractal and 1.22 to 1.47 times on random flat 8x8 blocks, and
-  within 1.04 only on noise (`make quality`, the 16 rows marked
-  known=quality). The rough split choice brought these down from 2.18 to 2.47
-  and 1.83 to 2.96 (`make quality-tool` with `rough_split=0`). A full search
-  of every 8x8 CU of such a CTU is charged 3,072 nominal cycles, so at the
-  reset limits of 2,600 its last CUs still take the fallback. With both
-  limits at 3,100 every CU of these pictures is admitted, five of the eight
-  block pictures are within 1.04 and the fractal comes to 1.05 to 1.14
-  (`make quality-tool` with `guard=3100`), but the CTU period at the reset
-  range rises to 7,993 cycles on the noise test picture and 7,272 on the
-  fractal (`make perf`, cycles_target_*_reset_guard3100), so these limits
-  are not the reset values. The loss left with every CU admitted lies in the
-  search itself, which keeps at most three luma candidates per PU (two for
-  NxN PUs), tries the transform split of the first-ranked candidate only and
-  one level deep, and scores rough lists of at most 10 of the 35 modes.
+  quality pictures is 1.26 to 1.46 times that of the model's exhaustive
+  search on the fractal and 1.16 to 1.50 times on random flat 8x8 blocks, and
+  within 1.04 only on stripes and noise (`make quality`, the 16 rows marked
+  known=quality). Over the whole depth range a full search of every 8x8 CU
+  of such a CTU is charged 3,072 nominal cycles, so at the reset limits of
+  2,600 its last CUs take the fallback. The rough split choice spends the
+  budget on the side its rough costs favour, but rough costs of different
+  CU sizes are a weak guide, so it cannot keep every unsplit hypothesis that
+  wins. With the choice clear the fractal comes to 2.18 to 2.47 and the
+  blocks to 1.83 to 2.96 (`make quality-tool` with `rough_split=0`). Where
+  no CU takes the fallback (`make quality-tool` with `guard=65535`) the
+  fractal still comes to 1.05 to 1.14 and the blocks to 1.02 to 1.05. That
+  loss lies in the search itself, which keeps at most three luma candidates
+  per PU (two for NxN PUs), tries the transform split of the first-ranked
+  candidate only and one level deep, and scores rough lists of at most 10 of
+  the 35 modes. In a copy of the model, rough lists of all 35 modes with
+  eight candidates per PU and no guard brought the fractal to 1.00 to 1.042,
+  which is several times the rough search and lane work that the CTU period
+  allows. The same holds for stripes at other angles and periods: 64x64
+  stripes at 33 degrees with a period of 15 samples come to 1.24 to 1.44 at
+  the reset settings and 1.14 to 1.32 with no guard (`make quality-tool`, on
+  a picture written outside the make targets), and all 35 modes in the rough
+  lists bring them to 0.99 to 1.06 in the copy of the model.
 - The fetch budgets of 1,296 cycles per CTU in P010 and 1,664 in 8-bit
   planar hold only for some layouts. The maxima of the fetch row are means
   over whole pictures of the swept sizes and strides. The period of one CTU
@@ -262,10 +253,19 @@ Targets not met:
 
   No bound over every legal layout has been measured.
 - `make pnr` fails. tpz_ctl, the second of the two units under 40,000
-  cells, does not finish its detailed route within 12 GB, and its global
-  route meets setup by only 2.9 ps at `prdata[23]`. Only tpz_out passes
-  (`make pnr`, on the build before the rough split choice, which does not
-  touch tpz_out).
+  cells, does not finish its detailed route. Its flat-port top brings the
+  configuration ring and tables out as 7,556 pins, and the detailed router
+  grows from 2.2 GB to past 15.7 GB within the first tenth of its first
+  iteration. With the reset margin of 3 it was run twice with 2 cores and a
+  16 GB cap (`make pnr PNR_UNITS=tpz_ctl PNR_CORES=2
+  PNR_MEMORY_KB=16000000`): on the 240 um die of the configuration, global
+  route meets setup by 3.4 ps and detailed route runs out of memory, and on
+  a 400 um die, tried on a copy of the configuration, setup fails by 159.8
+  ps after global route on the longer paths to `prdata` and detailed route
+  again runs out of memory. Only tpz_out passes (`make pnr`, on the build
+  before the rough split choice, which does not touch tpz_out). tpz_rmd and
+  tpz_tree, which the rough split choice changes, are over 40,000 cells and
+  not in `make pnr` or `make gl-reset` (see Features not built).
 - The stitched timing run of `make synth` fails by 106.3 ps (total negative
   slack -2,085 ps), on paths from the state of tpz_rmd_score into the
   position registers of the rough predictor, which failed by 27.7 ps before
@@ -311,7 +311,7 @@ Features not built yet:
 Known weaknesses:
 
 - The random pictures of the harness never vary `ROUGH_SPLIT` or
-  `SPLIT_MARGIN`, so they all run the choice at its reset margin of 2. The
+  `SPLIT_MARGIN`, so they all run the choice at its reset margin of 3. The
   harness works out every choice again from the model's rough costs only in
   the tests with `--expect-min`; elsewhere the choice rests on the bit-exact
   streams and on the rmd unit tests.

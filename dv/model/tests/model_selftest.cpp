@@ -1002,9 +1002,9 @@ void test_split_choice_bounds() {
 // Flat 16x16 squares of 300 and 800 in a checkerboard
 int checker_value(int, int x, int y) { return (x / 16 + y / 16) & 1 ? 800 : 300; }
 
-// T and the choice folded again from B of every PU, one CTU. A CU whose parent has no 2Nx2N hypothesis is
-// held back from its split, and each such case is counted by its reason: the 64x64 CU, a parent across the
-// picture edge, or a parent above DEPTH_MIN.
+// T and the choice folded again from B of every PU, one CTU. A CU whose parent has no 2Nx2N hypothesis keeps
+// both sides, and each CU that its costs alone would narrow is counted by the side it is held from and by
+// its reason: the 64x64 CU, a parent across the picture edge, or a parent above DEPTH_MIN.
 struct TreeFold {
   const PicConfig& cfg;
   const RoughCtu& ctu;
@@ -1012,6 +1012,8 @@ struct TreeFold {
   int held_top = 0;
   int held_edge = 0;
   int held_range = 0;
+  int held_unsplit = 0;
+  int held_split = 0;
 
   uint64_t tree(int x, int y, int depth, bool parent_inside, bool parent_whole) {
     const int size = 64 >> depth;
@@ -1041,7 +1043,9 @@ struct TreeFold {
     const uint64_t margin = 16 + uint64_t(cfg.split_margin);
     Narrow& side = narrow[pu_index(depth, x, y)];
     side = 16 * kids > margin * own ? kNarrowUnsplit : 16 * own > margin * kids ? kNarrowSplit : kNarrowNone;
-    if (side == kNarrowSplit && !parent_whole) {
+    if (side != kNarrowNone && !parent_whole) {
+      held_unsplit += side == kNarrowUnsplit;
+      held_split += side == kNarrowSplit;
       side = kNarrowNone;
       held_top += depth == 0;
       held_edge += depth > 0 && !parent_inside;
@@ -1052,8 +1056,8 @@ struct TreeFold {
 };
 
 // Every depth range and three margins on content with picture edges, against the fold above. The choice
-// changes no rough list, and with ROUGH_SPLIT clear no CU is narrowed. The pictures hold CUs kept from their
-// split for each reason, so the model must apply the rule where the fold does.
+// changes no rough list, and with ROUGH_SPLIT clear no CU is narrowed. The pictures hold CUs kept with both
+// sides for each reason and from each side, so the model must apply the parent rule where the fold does.
 void test_split_choice_fold() {
   const Tables tables = Tables::defaults();
   const SampleValue pictures[] = {pattern_values(kNoise, 5), pattern_values(kGradient, 0), checker_value};
@@ -1064,6 +1068,8 @@ void test_split_choice_fold() {
   int held_top = 0;
   int held_edge = 0;
   int held_range = 0;
+  int held_unsplit = 0;
+  int held_split = 0;
   for (const SampleValue& value : pictures) {
     for (int depth_min = 0; depth_min <= 4; ++depth_min) {
       for (int depth_max = depth_min; depth_max <= 4; ++depth_max) {
@@ -1090,6 +1096,8 @@ void test_split_choice_fold() {
             held_top += fold.held_top;
             held_edge += fold.held_edge;
             held_range += fold.held_range;
+            held_unsplit += fold.held_unsplit;
+            held_split += fold.held_split;
             for (Narrow side : ctu.narrow) both_sides_seen[side] = true;
             for (Narrow side : plain[index].narrow) off_ok = off_ok && side == kNarrowNone;
             for (int pu = 0; pu < kNumPus; ++pu) off_ok = off_ok && plain[index].pus[pu].modes == ctu.pus[pu].modes;
@@ -1103,15 +1111,22 @@ void test_split_choice_fold() {
   check(both_sides_seen[kNarrowNone] && both_sides_seen[kNarrowUnsplit] && both_sides_seen[kNarrowSplit],
         "every choice occurs in the fold test");
   check(held_top > 0 && held_edge > 0 && held_range > 0,
-        "the fold test holds back the split of a 64x64 CU, of a CU below the edge and of one below DEPTH_MIN");
+        "the fold test keeps both sides for a 64x64 CU, a CU below the edge and one below DEPTH_MIN");
+  check(held_unsplit > 0 && held_split > 0, "the fold test holds CUs back from each side");
   check(off_ok, "ROUGH_SPLIT clear narrows nothing and leaves the lists alone");
 }
 
 // Flat mid-grey at QP 27 and 10 bits: every PU's B is planar's mode cost of 25 (test_rough_flat_tie),
-// doubled to 50 at 64x64 and 32x32. An 8x8 CU folds to min(25, 4 * 25) = 25, so each 16x16 CU keeps its
-// unsplit hypothesis alone at the reset margin of 3 (16 * 100 > 19 * 25), as do the 32x32 CUs
-// (16 * 100 > 19 * 50) and the 64x64 CU (16 * 200 > 19 * 50). The walk codes one 64x64 CU with the
-// transform split at 1288 and 2304.
+// doubled to 50 at 64x64 and 32x32. An 8x8 CU folds to min(25, 4 * 25) = 25, so each 16x16 CU is narrowed
+// to its unsplit hypothesis at the reset margin of 3 (16 * 100 > 19 * 25), as is each 32x32 CU
+// (16 * 100 > 19 * 50). The 64x64 CU has no parent and keeps both sides.
+//
+// At the reset limits of 2600 the 64x64 CU runs beside its four 32x32 CUs, whose reserves are their own
+// fallbacks of 216 and 96. Its full search is admitted at max(1064, 864) + 4 = 1068 and 1408 + 384 = 1792
+// beats, the transform split at max(1288, 864) + 4 = 1292 and 2304 + 384 = 2688, and it records P = 1288.
+// 32x32 CU i explores no split and takes the transform split at 338 * (i + 1) + 216 * (3 - i) + 4, at most
+// 1356, and 2304 + 640 * (i + 1) + 96 * (3 - i) beats, at most 4864. The children end at 4 * 338 = 1352,
+// so the CTU ends at max(1352, 1288) + 4 = 1356 and 4864, and the 64x64 CU wins on its own.
 void test_split_choice_flat() {
   PicConfig cfg{};
   cfg.qp = 27;
@@ -1122,17 +1137,17 @@ void test_split_choice_flat() {
     costs_ok = costs_ok && rough.pus[index].best_cost == (index < kPuIndexBase[2] ? 50u : 25u);
   }
   check(costs_ok, "B of flat PUs");
-  bool unsplit = true;
-  for (Narrow side : rough.narrow) unsplit = unsplit && side == kNarrowUnsplit;
-  check(unsplit, "flat CUs keep their unsplit hypotheses alone");
+  bool unsplit = rough.narrow[0] == kNarrowNone;
+  for (int index = 1; index < kPuIndexBase[3]; ++index) unsplit = unsplit && rough.narrow[index] == kNarrowUnsplit;
+  check(unsplit, "flat 64x64 CU keeps both sides, the CUs below it their unsplit hypotheses alone");
 
   const CtuPackets& ctu = encoded.ctus[0];
   const PacketRecords records = parse_records(ctu.syn);
   const bool one_cu = records.cus.size() == 1 && records.cus[0].log2_size == 6 && ctu.paths.size() == 1 &&
-                      ctu.paths[0].full_search && ctu.paths[0].tu_split_tried && !ctu.paths[0].split_explored;
-  check(one_cu && ctu.chain_count == 1288 && ctu.beat_count == 2304 && ctu.nominal_count == 1288 &&
+                      ctu.paths[0].full_search && ctu.paths[0].tu_split_tried && ctu.paths[0].split_explored;
+  check(one_cu && ctu.chain_count == 1356 && ctu.beat_count == 4864 && ctu.nominal_count == 2432 &&
             !ctu.guard_split_reached && !ctu.guard_fallback_reached,
-        "flat CTU coded as one 64x64 CU at 1288 and 2304");
+        "flat CTU coded as one 64x64 CU at 1356 and 4864");
   check(encoded.decoded, "decode path of the flat CTU");
 }
 
@@ -1172,16 +1187,17 @@ CuPlace cu_place(int index) {
   return place;
 }
 
-// Checkerboard CTU in {1,3} with both limits at the same value, its rough split choice and its walk
+// Checkerboard CTU in {1,3}, or {0,3}, with both limits at the same value, its rough split choice and its walk
 struct CheckerWalk {
   Encoded encoded;
   RoughCtu rough;
 };
 
-CheckerWalk checker_walk(uint32_t limit, bool rough_split, const SampleValue& value = checker_value) {
+CheckerWalk checker_walk(uint32_t limit, bool rough_split, const SampleValue& value = checker_value,
+                         int depth_min = 1) {
   PicConfig cfg{};
   cfg.qp = 30;
-  cfg.depth_min = 1;
+  cfg.depth_min = depth_min;
   cfg.depth_max = 3;
   cfg.guard_split = limit;
   cfg.guard_fallback = limit;
@@ -1242,8 +1258,8 @@ uint64_t rough_tree(const RoughCtu& rough, int x, int y, int depth, bool nxn) {
   return std::min(rough.pus[pu_index(depth, x, y)].best_cost, kids);
 }
 
-// The checkerboard in {1,3} has no 64x64 hypothesis, so its 32x32 CUs are never narrowed to their split
-// although their children read far cheaper. Its 16x16 CUs are narrowed to their split. The reserves are
+// The checkerboard in {1,3} has no 64x64 hypothesis, so its 32x32 CUs are never narrowed, although their
+// children read far cheaper. Its 16x16 CUs are narrowed to their split. The reserves are
 // 34 and 6 for an 8x8 CU, 136 and 24 for a 16x16 CU, and 216 and 96 for a 32x32 CU, whose own fallback it
 // is. The beats never bind here.
 //
@@ -1327,7 +1343,7 @@ void test_split_alone_at_once() {
 
 // The specification's stripes, 60 degrees with a period of 8 samples and 200 around mid-grey in 10-bit luma,
 // at QP 27 and the reset settings. The children's rough cost is below the 64x64 CU's own, which has no
-// parent and so is never narrowed to its split, and every 32x32 and 16x16 CU is narrowed to its split. The
+// parent and so is never narrowed, and every 32x32 and 16x16 CU is narrowed to its split. The
 // reserve is 64 * 34 = 2176 in chain and 64 * 6 = 384 in beats. The 64x64 CU runs beside its children and
 // is admitted at max(1064, 2176) + 4 = 2180, with the transform split at the same chain and
 // 2304 + 384 = 2688 beats, and records P = 1288. Its 32x32 and 16x16 CUs take their split alone. 8x8 CU i
@@ -1365,7 +1381,8 @@ void test_split_kept_beside() {
 }
 
 // The last 32x32 CU of a 64x64 checkerboard continues the squares above it as two columns, so vertical
-// prediction fits it whole and the choice narrows it to its unsplit side
+// prediction fits it whole and the choice narrows it to its unsplit side where its parent has a 2Nx2N
+// hypothesis
 int checker_columns(int component, int x, int y) {
   const int half = component == kLuma ? 32 : 16;
   if (x < half || y < half) return checker_value(component, x, y);
@@ -1376,24 +1393,43 @@ int checker_columns(int component, int x, int y) {
 // test_split_choice_walk up to 32x32 CU 2, admitted at 2308. Its 8x8 CUs 0 and 1 take the transform split at
 // 2322 and 2336, and the others are refused it at 2350 and fit without it at 2336, so CU 2 ends at
 // 1544 + 2 * 48 + 14 * 34 + 4 = 2120. CU 3, with both sides, is refused at 2120 + 548 = 2668 and takes the
-// fallback. The CTU ends at 2336 and 3 * 640 + 34 * 32 + 14 * 28 + 96 = 3496 with both flags. With the
-// last 32x32 CU in columns it is narrowed to its unsplit side. Its reserve is the same fallback, so the walk
-// before it is the same, and it is refused at 2120 + 282 = 2402 and ends the CTU at the same counts.
+// fallback. The CTU ends at 2336 and 3 * 640 + 34 * 32 + 14 * 28 + 96 = 3496 with both flags.
+//
+// In {1,3} the last 32x32 CU has no parent with a 2Nx2N hypothesis and is never narrowed, so the columns
+// picture is walked in {0,3}. There the 64x64 CU keeps both sides, its first three 32x32 CUs and their
+// 16x16 CUs are narrowed to their split, and the last 32x32 CU to its unsplit side. The reserves are 48 8x8
+// CUs at 34 and 6, then 216 and 96. The 64x64 CU runs beside its children at max(1288, 3 * 544 + 216) + 4 =
+// 1852 with the transform split and records P = 1288 and M = 2304. 8x8 CU i takes the transform split at
+// 14 * i + 1866 up to i = 33, and the others are refused it at 2342 and fit without it at 2328, so the 8x8
+// CUs end at 34 * 48 + 14 * 34 = 2108. The last 32x32 CU is refused at 2108 + 282 + 4 = 2394 and takes the
+// fallback. The CTU ends at max(2324, 1288) + 4 = 2328 and 2304 + 34 * 32 + 14 * 28 + 96 = 3880.
 void test_refused_fallback() {
-  const SampleValue pictures[] = {checker_value, checker_columns};
-  const Narrow sides[] = {kNarrowNone, kNarrowUnsplit};
-  for (int picture = 0; picture < 2; ++picture) {
-    const CheckerWalk walk = checker_walk(2340, true, pictures[picture]);
+  struct Refused {
+    const char* name;
+    SampleValue value;
+    int depth_min;
+    Narrow side;
+    int first_split_alone;
+    uint32_t chain;
+    uint32_t beats;
+  };
+  const Refused cases[] = {{"both sides", checker_value, 1, kNarrowNone, kPuIndexBase[2], 2336, 3496},
+                           {"narrowed to its unsplit side", checker_columns, 0, kNarrowUnsplit, 1, 2328, 3880}};
+  for (const Refused& refused : cases) {
+    const CheckerWalk walk = checker_walk(2340, true, refused.value, refused.depth_min);
     const CtuPackets& ctu = walk.encoded.ctus[0];
-    const std::string name = picture == 0 ? "both sides" : "narrowed to its unsplit side";
-    check(walk.rough.narrow[4] == sides[picture] && split_alone_at(ctu, kPuIndexBase[2], kPuIndexBase[2] + 11),
-          "limits 2340, last 32x32 CU " + name + ": choice and split alone");
-    check(ctu.chain_count == 2336 && ctu.beat_count == 3496 && ctu.nominal_count == 2336 && ctu.guard_split_reached &&
-              ctu.guard_fallback_reached,
-          "limits 2340, last 32x32 CU " + name + ": ends at 2336 and 3496");
+    const std::string name = std::string("limits 2340, last 32x32 CU ") + refused.name;
+    std::array<bool, kPuIndexBase[3]> split_alone{};
+    for (int index = refused.first_split_alone; index < kPuIndexBase[3]; ++index) {
+      split_alone[size_t(index)] = index < 4 || (index >= kPuIndexBase[2] && index < kPuIndexBase[2] + 12);
+    }
+    check(walk.rough.narrow[4] == refused.side && ctu.split_alone == split_alone, name + ": choice and split alone");
+    check(ctu.chain_count == refused.chain && ctu.beat_count == refused.beats && ctu.nominal_count == refused.chain &&
+              ctu.guard_split_reached && ctu.guard_fallback_reached,
+          name + ": ends at " + std::to_string(refused.chain) + " and " + std::to_string(refused.beats));
     check(eight_by_eight_records(ctu, 48, 34) && fallback_record(ctu, 48, 32, 32) &&
               parse_records(ctu.syn).cus.size() == 49 && walk.encoded.decoded,
-          "limits 2340, last 32x32 CU " + name + ": coded by its fallback");
+          name + ": coded by its fallback");
   }
 }
 
@@ -1428,7 +1464,7 @@ void test_split_choice_floor() {
 // Coded CUs against the choice. In the coded tree, where no larger CU record encloses it, a CU narrowed to
 // its unsplit side is one CU record that explored no split, coded by its full search or its fallback, and
 // one narrowed to its split has no record and took its split alone. Only a CU narrowed to its split takes
-// its split alone, and only a CU whose parent has a 2Nx2N hypothesis is narrowed to its split. A CU record
+// its split alone, and only a CU whose parent has a 2Nx2N hypothesis is narrowed. A CU record
 // coded by its fallback needs the fallback flag. The flag can also come from a CU whose parent's unsplit
 // side won, so it leaves no record.
 struct NarrowedCounts {
@@ -1457,7 +1493,7 @@ bool narrowed_ctu_ok(const PicConfig& cfg, const CtuPackets& ctu, const RoughCtu
                               64 * ctu.cy + cu.y / parent_size * parent_size, cu.depth - 1)
                          .has_2nx2n;
     }
-    ok = ok && (side != kNarrowSplit || parent_2nx2n) && (!split_alone || side == kNarrowSplit);
+    ok = ok && (side == kNarrowNone || parent_2nx2n) && (!split_alone || side == kNarrowSplit);
 
     // Own record and any larger record around it
     int own = -1;

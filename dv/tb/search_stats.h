@@ -241,8 +241,8 @@ class RoughChoice {
       visit(depth + 1, x + half * (child & 1), y + half * (child >> 1));
   }
 
-  // A CU whose parent has no 2Nx2N hypothesis, such as the 64x64 CU or one whose parent crosses
-  // the edge, is never narrowed to its split
+  // A CU whose parent has no 2Nx2N hypothesis, such as the 64x64 CU, one whose parent crosses the
+  // edge or one at DEPTH_MIN, keeps both sides and has no tie
   uint64_t tree_cost(int depth, int x, int y, bool parent_2nx2n) {
     const int half = 32 >> depth;
     if (depth == 3) {
@@ -260,14 +260,14 @@ class RoughChoice {
     if (!has_2nx2n(depth)) return kids;
 
     const uint64_t own = best(depth, x, y);
+    if (!config_.rough_split || !parent_2nx2n) return std::min(own, kids);
+
     const uint64_t margin = 16 + uint64_t(config_.split_margin);
     tpz::Narrow& choice = narrow_[size_t(tpz::pu_index(depth, x, y))];
-    if (config_.rough_split && 16 * kids > margin * own) choice = tpz::kNarrowUnsplit;
-    if (config_.rough_split && parent_2nx2n && 16 * own > margin * kids)
-      choice = tpz::kNarrowSplit;
+    if (16 * kids > margin * own) choice = tpz::kNarrowUnsplit;
+    if (16 * own > margin * kids) choice = tpz::kNarrowSplit;
     tie_[size_t(tpz::pu_index(depth, x, y))] =
-        config_.rough_split &&
-        (16 * kids == margin * own || (parent_2nx2n && 16 * own == margin * kids));
+        16 * kids == margin * own || 16 * own == margin * kids;
     return std::min(own, kids);
   }
 

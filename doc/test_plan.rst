@@ -231,11 +231,12 @@ Test                                    What it shows
 ``rough_split_off_on_saddle``           ``ROUGH_SPLIT`` clear and then set on
                                         the same picture
 ``rough_split_edge_mandel``             200x120 pictures, whose CUs across the
-                                        edge are never narrowed and whose CUs
-                                        below them never to the split
-``rough_split_depth04_mandel``,         the choice in the ranges {0,4}, {1,3}
-``13``, ``rough_split_depth24_saddle``  and {2,4}, at every size and to every
-                                        side they allow
+                                        edge and the CUs below them are never
+                                        narrowed
+``rough_split_depth04_mandel``,         the choice in the ranges {0,4}, {1,3},
+``13``, ``rough_split_depth24_saddle``  {2,4} and {1,4}, at every size and to
+                                        every side they allow, and none in
+                                        {2,4}
 ``rough_split_one_ctu``                 one CTU narrowed mostly to the unsplit
                                         CU and one where CUs narrowed to the
                                         split take their split alone, also in
@@ -381,14 +382,18 @@ decisions, because the cases sit in CUs that keep both sides:
 the {1,2} window of ``chroma_later_winner_every_size``. Those pictures clear
 ``ROUGH_SPLIT``, so the tests still reach the paths they were chosen for, and
 the case notes in ``dv/tests/cases`` give their counts with it set. Every other
-test keeps its expectations with the choice on.
+test keeps its expectations with the choice on. Since the choice leaves every
+CU whose parent has no 2Nx2N hypothesis with both sides, the four of them in
+{1,2} and {2,4} reach their floors with the choice set as well, while
+``loop_handover_whole_range_saddle`` and ``chroma_edges_p010_bd10_qp22`` in
+{0,4} still fall short.
 
 Whenever ``--expect-min`` is given, the harness works out the choice of every
 CU of depth 0 to 2 again from the model's rough search. It checks ``B`` of
 every PU it uses against the ``Jrmd`` of the PU's first candidate, folds the
-rough tree costs with the picture's own depth range, edges and margin, holds
-back the split of every CU whose parent has no 2Nx2N hypothesis, and fails
-the test when the model's choice of any CU differs. A CU that takes its split
+rough tree costs with the picture's own depth range, edges and margin, leaves
+every CU whose parent has no 2Nx2N hypothesis with both sides, and fails the
+test when the model's choice of any CU differs. A CU that takes its split
 alone leaves no CU record of its own, so the model also returns the CUs of
 depth 0 to 2 that took it. The harness fails a test where a CU not narrowed to
 its split takes its split alone, where the model splits a CU narrowed to its
@@ -411,25 +416,25 @@ Counter                   CUs counted
 ``narrow64`` to           64x64, 32x32 and 16x16 CUs narrowed to either side
 ``narrow16``
 ``edge_cus``              CUs across the right or bottom picture edge
-``margin_ties``           CUs with both sides whose rough costs meet a bound of
-                          the margin that can decide their choice exactly
+``margin_ties``           CUs with both sides whose parent has a 2Nx2N
+                          hypothesis and whose rough costs meet a bound of the
+                          margin exactly
 ========================  =====================================================
 
 The ``rough_split_`` tests hold these counts, and the block must match the
 model bit for bit on them. The 64x64 CU has no parent, so it is never narrowed
-to its split, and neither is any CU whose parent lies above ``DEPTH_MIN`` or
-crosses the picture edge. In a range of two depths only the shallower depth
-can be narrowed, and only to its unsplit CU, so the CUs narrowed to the split
-come from the reset range, {0,4}, the 16x16 CUs of {1,3} and {1,4}, and the
-CUs below an inside 32x32 CU of an edge CTU. A 32x32 CU narrowed to its
-unsplit CU in {1,3} is rare, and ``rough_split_depth13_mandel`` adds a window
-that has two.
+and ``narrow64`` stays 0, and neither is any CU whose parent lies above
+``DEPTH_MIN`` or crosses the picture edge. A CU of depth ``d`` can be narrowed
+only when ``DEPTH_MIN < d < DEPTH_MAX`` and ``d <= 2``, which leaves the
+ranges {0,2}, {0,3}, {0,4}, {1,3} and {1,4}, with the 16x16 CUs alone in the
+last two. At the picture edge only the CUs below an inside 32x32 CU can be
+narrowed. A range of two adjacent depths and {2,4} narrow nothing, and their
+pictures check that every CU keeps both sides.
 
-A CU exactly on a bound of the margin is rare. A tie on the split bound of a CU
-that cannot be narrowed to its split decides nothing, so it is not counted. At
-the reset margin of 3 a 200x120 window of the 10-bit fractal at QP 21 and a
-256x128 window of the 8-bit fractal in {2,4} at QP 19 have one each, so three
-of the tests hold ``margin_ties`` at 1.
+A CU exactly on a bound of the margin is rare. A tie of a CU whose parent has
+no 2Nx2N hypothesis decides nothing, so it is not counted. At the reset margin
+of 3 a 200x120 window of the 10-bit fractal at QP 21 and the 256x128 saddle at
+QP 32 in {1,4} have one each, so three of the tests hold ``margin_ties`` at 1.
 
 The counts of each test are in ``dv/tests/cases/speculation_stripes.txt``,
 ``dv/tests/cases/search_paths.txt``,
@@ -484,10 +489,10 @@ Test                        What it shows
                             to the split at four pairs of limits, with CUs
                             that search both sides, take their split alone
                             at once and are refused, the specification's
-                            stripes, whose 64x64 CU narrowed to the split
-                            searches both sides and wins, the refused guard
-                            limits, and its decode path against its own
-                            encoder
+                            stripes and a flat CTU, whose 64x64 CUs are
+                            never narrowed, search both sides and win, the
+                            refused guard limits, and its decode path
+                            against its own encoder
 ``test-fetch``              AXI burst shapes, 4 KB splits, pair and merged
                             bursts, at most eight outstanding, padded slot
                             contents and downsampled copies, descriptors and

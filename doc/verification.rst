@@ -138,6 +138,9 @@ model's list of the CUs that took their split alone, the harness checks that
 each narrowed CU kept the side it was narrowed to. The ``rough_split_`` tests
 hold floors on how often each side is kept and how often a CU that keeps one
 side or both takes the fallback, so a change that stops narrowing fails them.
+Only a CU whose parent has a 2Nx2N hypothesis is narrowed, so the tests narrow
+in {0,4}, {1,3} and {1,4}, and their pictures in {2,4} must keep both sides in
+every CU.
 The checkers of tpz_rmd and tpz_tree carry its cover points (see Cover
 points).
 Because the reserves follow the choice, tpz_tree_chk also works out the

@@ -141,7 +141,7 @@ build.
 
 | Figure | Value | Target |
 |---|---|---|
-| Model self-tests | 459 passed, 0 failed | `make test-model` |
+| Model self-tests | 467 passed, 0 failed | `make test-model` |
 | Top-level tests, bit-exact with all three invariants, 200-cycle latency and 10% stalls by default | 88 passed, 0 failed, 15 known failures (the cycle budgets below) | `make test-top` |
 | tpz_rdo unit tests | 49 passed, 0 failed | `make test-rdo` |
 | tpz_rmd unit tests, with every rough split choice compared with the model and every CTU's cycles equal with `ROUGH_SPLIT` set and clear | 21 passed, 0 failed | `make test-rmd` |
@@ -317,6 +317,11 @@ Known weaknesses:
   streams and on the rmd unit tests.
 - Six tests whose floors count CUs that win unsplit or later chroma modes
   name `rough_split=0`, so those paths are measured only without the choice.
+  With the choice at its reset settings, four of them would still reach
+  their floors and two, both over the whole depth range, would not
+  (loop_handover_whole_range_saddle with 42 unsplit wins against 50, and
+  chroma_edges_p010_bd10_qp22 with 1 NxN derived chroma mode on the right
+  edge against 4), by the harness's `--model-only` runs.
 - The rough split choice adds 19,327 cells to tpz_rmd (403,319 at +185 ps in
   `make synth-unit`, against 383,992 at +293 ps), most of them the 85 rough
   costs that tpz_rmd_narrow keeps in flops. The worst path of that run goes

@@ -499,7 +499,7 @@ the check for those. The cut on ``rst_n`` is made in the pre-placement
 scripts of ``make synth`` alone, and ``make pnr`` times those paths.
 
 The figures below come from one uninterrupted ``make synth`` with
-``SYN_JOBS=3`` on the RTL of this revision, the rough split choice included,
+``SYN_JOBS=2`` on the RTL of this revision, the rough split choice included,
 and on the constraints with clock uncertainty, a clock transition, a driving
 cell and an output load (see Place and route). All 35 blocks finished, and the
 stitched timing fails by 106.3 ps. The figures of ``make synth-unit`` below
@@ -509,21 +509,21 @@ otherwise.
 =========  ========  =========  =======  ======  ==========  ======  =================
 Unit       Blocks    Cells      Flops    Macros  Area (um2)  Slack   Longest block run
 =========  ========  =========  =======  ======  ==========  ======  =================
-tpz_ctl    1 of 1    39,335     7,962    0       5,954       +1,270  0.8 min, 0.3 GB
-tpz_fetch  1 of 1    52,395     5,847    65      28,760      +1,244  0.5 min, 0.7 GB
-tpz_pre    1 of 1    84,502     6,717    0       10,061      +923    1.6 min, 1.4 GB
-tpz_rmd    5 of 5    428,878    28,906   16      54,088      -106    2.3 min, 3.1 GB
-tpz_tree   4 of 4    364,492    36,080   167     96,759      +58     5.6 min, 2.8 GB
-tpz_rdo    21 of 21  3,163,396  142,753  274     414,635     -25     3.0 min, 4.9 GB
-tpz_out    1 of 1    9,729      1,551    0       1,343       +1,608  0.1 min, 0.2 GB
-tpz_top    1 of 1    0          0        0       0           +843    0.0 min, 0.2 GB
-Total      35 of 35  4,142,727  229,816  522     611,601     -106
+tpz_ctl    1 of 1    38,592     7,962    0       5,793       +1,291  1.5 min, 0.3 GB
+tpz_fetch  1 of 1    52,395     5,847    65      28,760      +1,244  0.9 min, 0.7 GB
+tpz_pre    1 of 1    84,502     6,717    0       10,061      +923    3.0 min, 1.4 GB
+tpz_rmd    5 of 5    427,073    28,542   16      53,889      -106    4.7 min, 3.1 GB
+tpz_tree   4 of 4    364,080    36,083   167     96,744      +58     9.7 min, 2.8 GB
+tpz_rdo    21 of 21  3,163,396  142,753  274     414,635     -25     4.2 min, 4.9 GB
+tpz_out    1 of 1    9,729      1,551    0       1,343       +1,608  0.2 min, 0.2 GB
+tpz_top    1 of 1    0          0        0       0           +864    0.0 min, 0.2 GB
+Total      35 of 35  4,139,767  229,455  522     611,225     -106
 =========  ========  =========  =======  ======  ==========  ======  =================
 
 Slack is in ps at 2,600 ps, the worst over the endpoints in the unit, and the
 row of tpz_top covers its outputs. Blocks count the distinct netlists, so the
 RDO blocks that both lanes share count once, while cells count every
-instance. The stitched timing run took 4.1 minutes and 11.0 GB. With an 8 GB
+instance. The stitched timing run took 3.8 minutes and 11.0 GB. With an 8 GB
 cap it ran out of memory, which is why it has a cap of its own
 (``SYN_TIME_MEMORY_KB``, 12 GB).
 
@@ -531,7 +531,8 @@ The ten worst endpoints are position registers (``s1_pos``) of the rough
 predictor, on paths from the state of tpz_rmd_score (worst -106.3 ps, total
 negative slack -2,085 ps over the design). These paths failed by 27.7 ps
 before the clock uncertainty of 100 ps was added, and the rough split choice
-is not on them (tpz_rmd_narrow has +471 ps in ``make synth-unit``). The
+is not on them (tpz_rmd_narrow had +471 ps in ``make synth-unit`` before
+its parent condition was added). The
 lane predictors of tpz_rdo have -24.8 ps, against +94 ps before the
 uncertainty. Only the ten worst paths were read, all of them in tpz_rmd.
 

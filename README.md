@@ -153,7 +153,7 @@ build.
 | CTU period, test picture of 10-bit noise (noise_256x128, whose geq noise repeats a 14-row strip and has Cb equal to Cr) at QP 22, 200-cycle latency and 10% stalls, default guard limits, depths {3,4} / {2,3} / {1,2} / {0,1} / reset range (target 3,000) | mean 4,703 / 7,996 / 6,216 / 4,639 / 6,769, worst 4,784 / 8,206 / 6,349 / 4,739 / 6,959 cycles | `make test-top` (cycles_guard_noise_depth34, 23, 12, 01, cycles_target_noise_reset, cycles_period_noise_reset) |
 | The same on eight 256x128 pictures of seeded 10-bit noise (noise_seed1 to noise_seed8, geq's random state seeded in every row with st()), largest over the seeds | reset range: mean 6,717 to 6,899, worst 7,014 to 7,800 (largest seeds 8 and 5). The two-depth rows, searched as with `ROUGH_SPLIT` clear, were measured on the build before the rough split choice: mean 4,756 / 8,144 / 6,640 / 5,182, worst 4,874 / 8,401 / 7,120 / 6,159 cycles (seeds 1, 7, 1, 1 and 1, 7, 5, 5) | `make perf` (cycles_period_noise_seed*; cycles_guard_noise_seed* not run on this build) |
 | The same on the fractal at QP 27, {3,4} / {2,3} / {1,2} / {0,1} | mean 4,613 / 8,362 / 6,935 / 5,466, worst 5,628 / 9,061 / 7,669 / 6,107 cycles | `make test-top` (cycles_guard_mandel_*) |
-| Nominal count of the noise CTUs, and the encoder's real cycles from first job to last result | count 2,596 / 2,590 / 2,564 / 2,432 / 2,432, never above GUARD_FALLBACK; real 4,640 / 7,908 / 6,068 / 4,289 / 6,120 mean | `make test-top` (same tests, tpz_tree_chk) |
+| Nominal count of the noise CTUs, and the encoder's real cycles from first job to last result | count 2,596 / 2,590 / 2,564 / 2,432 / 2,432, never above GUARD_FALLBACK; real 4,640 / 7,908 / 6,068 / 4,289 / 6,038 mean | `make test-top` (same tests, tpz_tree_chk) |
 | RDO lane latency of a chain job from the first prediction beat (accept + 4), 4x4 block path / 8x8 / 16x16 / 32x32 (limits 28, 64, 210) | 9 / 28 / 64 / 210 cycles, also behind one or two background blocks of any size, and the same from the first offer | `make test-rdo` (latency_*) |
 | Issue of a dependent job, result taken to job on the lane port (architecture: 2) | at most 2 cycles for every request offered before its result, 4 cycles for one offered after it, as chroma blocks and the next 32x32 block of a candidate still are | `make test-top` (tpz_tree_chk, a_issue_delay) |
 | 4x4 loop turn, first prediction beat of one loop job to that of a job spliced from it (architecture: 9) | 9 cycles, 10 for the second job of a lane's pair, also with blocks predicted on both lanes; asserted on every loop job whose original was loaded when it was taken | `make test-rdo` (loop_chain*) |
@@ -161,7 +161,7 @@ build.
 | tpz_rmd cycles per CTU with every list at 10, depths {0,1} / {1,2} / {2,3} / {3,4} / 0 to 4 | 2,628 / 2,618 / 2,623 / 2,890 / 6,763 at most, the same with `ROUGH_SPLIT` set and clear | `make test-rmd` (depth_*) |
 | Fetch period per CTU at 200-cycle latency, 1280x128 with packed strides and the luma base on a 4 KB boundary (chroma 64 bytes past one, Cr 128 bytes in 8-bit planar), P010 / 8-bit planar | 1,286 / 1,603 (budget 1,296 / 1,664) | `make test-fetch` (budget_p010, budget_planar8) |
 | Mean fetch period per CTU of a picture (descriptor interval from its third CTU on) at 200-cycle latency, over a sweep of 3,780 runs: sizes 64x512, 128x512, 192x512, 200x512, 256x512, 320x384, 640x192, 1000x128, 1216x128, 1280x128, 1352x128, 1920x128, 3840x64 and 4096x64; strides the packed stride plus 64k bytes for k from 0 to 64 on both planes together, and 40 to 120 random pairs of 64-byte multiples per size; seven pictures a run with the luma base 0 to 384 bytes past a 4 KB boundary in steps of 64, Cb 64 and Cr 128 bytes further; worst rows, P010 / 8-bit planar | 1,337 / 1,631 at 1280x128, 1,360 / 1,648 at most over the swept sizes of an even number of CTU columns (1920x128 / 4096x64), 1,405 / 1,717 at 1216x128 and 2,618 / 3,248 at 64x512. In this measure the 8-bit budget held on every swept picture of an even number of CTU columns, and the P010 budget on those whose luma base and stride are also multiples of 256 bytes, up to 1,352 wide. These figures are not bounds for other sizes, strides or bases, nor for the period of one CTU pair (see Known issues) | `make perf` (layout_*, the worst rows of the sweep) |
-| Whole design at 2,600 ps, slow corner, setup only, before placement with paths from `rst_n` cut (the reset net is not buffered yet), with clock uncertainty, transition, driving cell and load, 35 of 35 blocks synthesized (cells, flops, macros, area, worst slack) | 4,142,727 cells, 229,816 flops, 522 macros, 611,601 um2, -106.3 ps; table per unit in `doc/verification.rst` | `make synth` (steps `synth-elab`, `synth-blocks`, `synth-time`) |
+| Whole design at 2,600 ps, slow corner, setup only, before placement with paths from `rst_n` cut (the reset net is not buffered yet), with clock uncertainty, transition, driving cell and load, 35 of 35 blocks synthesized (cells, flops, macros, area, worst slack) | 4,139,767 cells, 229,455 flops, 522 macros, 611,225 um2, -106.3 ps; table per unit in `doc/verification.rst` | `make synth` (steps `synth-elab`, `synth-blocks`, `synth-time`) |
 | Place and route of tpz_out (11,460 cells), stock OpenROAD flow to detailed route, extracted parasitics, setup and hold at the slow (WC) and fast (BC) corners with `rst_n` timed | every net routed, no router DRC violation, setup +897.2 / +1,352.1 ps and hold +70.7 / +31.5 ps at WC / BC | `make pnr` |
 | Place and route of tpz_ctl, reset margin 3 | fails: detailed route runs out of memory at 15.8 GB under a 16 GB cap; after global route, setup +3.4 ps | `make pnr` (`PNR_UNITS=tpz_ctl PNR_CORES=2 PNR_MEMORY_KB=16000000`) |
 | Gate-level reset from X in Icarus, every control output known after reset | tpz_out routed netlist, 8 outputs; tpz_ctl synthesized netlist with the reset margin of 3, 4 outputs | `make gl-reset` (`GL_STAGE=synth` for tpz_ctl) |
@@ -323,12 +323,14 @@ Known weaknesses:
   chroma_edges_p010_bd10_qp22 with 1 NxN derived chroma mode on the right
   edge against 4), by the harness's `--model-only` runs.
 - The rough split choice adds 19,327 cells to tpz_rmd (403,319 at +185 ps in
-  `make synth-unit`, against 383,992 at +293 ps), most of them the 85 rough
-  costs that tpz_rmd_narrow keeps in flops. The worst path of that run goes
-  from the state of tpz_rmd_score into the rough predictor, which the choice
-  does not touch, and the choice's own worst path has +471 ps. The worst
-  path of tpz_tree_walk fell from +1,017 to +308 ps (`make synth-unit`), on
-  a chain of buffers on the fanout of its depth register.
+  `make synth-unit`, against 383,992 at +293 ps, measured before the choice
+  gained its parent condition), most of them the 85 rough costs that
+  tpz_rmd_narrow keeps in flops. The worst path of that run goes from the
+  state of tpz_rmd_score into the rough predictor, which the choice does not
+  touch, and the choice's own worst path had +471 ps. In `make synth`
+  tpz_rmd is 427,073 cells. tpz_tree_walk has a chain of buffers of about
+  1 ns on the fanout of its depth register, and its worst path has +298 ps
+  in `make synth-unit` on an earlier form of the reserve logic.
 - The loop path loads the next 8x8 CU in z-order ahead, and a loop job of
   any other CU (the first CU of a chain, or a CU after a jump in the walk)
   waits for its original, which only chain beats of its lane can delay, by
@@ -351,7 +353,7 @@ Known weaknesses:
   rework, after which one forward unit is 33,109 cells (`make synth-unit`).
   tpz_tree comes to 261,888 cells with its edge maps stubbed (`make
   synth-unit`, on the constraints with clock uncertainty).
-- tpz_rdo is 3,163,396 of the design's 4,142,727 cells (`make synth`).
+- tpz_rdo is 3,163,396 of the design's 4,139,767 cells (`make synth`).
 - `.ci/run` has not been run on 2 cores. Its first phase is bound by the
   top-level lists with coverage counters, whose tests add up to 2,291 s
   (`.ci/run` on 8 cores), about 19 minutes when spread over 2 cores. Its

@@ -142,7 +142,7 @@ build.
 | Figure | Value | Target |
 |---|---|---|
 | Model self-tests | 467 passed, 0 failed | `make test-model` |
-| Top-level tests, bit-exact with all three invariants, 200-cycle latency and 10% stalls by default | 88 passed, 0 failed, 15 known failures (the cycle budgets below) | `make test-top` |
+| Top-level tests, bit-exact with all three invariants, 200-cycle latency and 10% stalls by default | 89 passed, 0 failed, 15 known failures (the cycle budgets below) | `make test-top` |
 | tpz_rdo unit tests | 49 passed, 0 failed | `make test-rdo` |
 | tpz_rmd unit tests, with every rough split choice compared with the model and every CTU's cycles equal with `ROUGH_SPLIT` set and clear | 21 passed, 0 failed | `make test-rmd` |
 | tpz_fetch unit tests | 17 passed, 0 failed | `make test-fetch` |
@@ -167,9 +167,9 @@ build.
 | Gate-level reset from X in Icarus, every control output known after reset | tpz_out routed netlist, 8 outputs; tpz_ctl synthesized netlist with the reset margin of 3, 4 outputs | `make gl-reset` (`GL_STAGE=synth` for tpz_ctl) |
 | Formal proofs, unbounded | 5 of 5 proved | `make formal` |
 | Line / branch coverage of the RTL over the top-level tests | 97.3% / 97.6% | `make coverage` |
-| Test plan cover points hit | 45 of 45, none excluded | `make coverage` |
+| Test plan cover points hit | 44 of 44, none excluded | `make coverage` |
 | Mutants of tpz_ctl, tpz_fetch, tpz_rmd, tpz_rdo, tpz_tree and tpz_out (26 rows) | 22 killed (6 of them by bounded formal checks), 2 proved equivalent by eqy (2, 30), 2 waived (17, 37) | `make mutants` |
-| Whole CI run (`.ci/run`) in a fresh clone with an empty HOME | 14 minutes on 8 cores with an empty ccache (checks 464 s, formal 13 s, mutants 340 s), 669 passed and 0 failed over every test program, 31 known failures (later commits change documents only); 25 minutes with `CI_CORES=4` beside a place-and-route run on an earlier build | |
+| Whole CI run (`.ci/run`) in a fresh clone with an empty HOME | 24 minutes on 8 cores beside a `make synth` run (checks 873 s, formal 21 s, mutants 507 s), 708 passed and 0 failed over every test program, 31 known failures (later commits change documents only) | |
 | Mutant phase on 2 cores with ccache, on a shared machine at a load of 16 to 20 on 8 cores | 2,770 s, 26 of 26 passed: unmutated builds 564 s, top-level rows 99 to 209 s, tpz_rdo rows 96 to 190 s and 745 s for the one row that changes the model's header | `make mutants JOBS=2` |
 
 ## Known issues
@@ -355,11 +355,12 @@ Known weaknesses:
   synth-unit`, on the constraints with clock uncertainty).
 - tpz_rdo is 3,163,396 of the design's 4,139,767 cells (`make synth`).
 - `.ci/run` has not been run on 2 cores. Its first phase is bound by the
-  top-level lists with coverage counters, whose tests add up to 2,291 s
-  (`.ci/run` on 8 cores), about 19 minutes when spread over 2 cores. Its
-  longest tests are edge_1080p_stripe_mandel_p010_bd10_qp27 (144 s),
-  ring_full_one_ctu (140 s), gradients_720p_stripe_p010_bd10_qp27 (91 s) and
-  noise_p010_bd10_qp22 (86 s).
+  top-level lists with coverage counters, whose tests added up to 2,291 s in
+  an earlier run on 8 cores alone, about 19 minutes when spread over 2
+  cores, and to 5,853 s in the last run, beside a `make synth` that slowed
+  every test. Its longest tests are edge_1080p_stripe_mandel_p010_bd10_qp27,
+  ring_full_one_ctu, noise_p010_bd10_qp22 and
+  gradients_720p_stripe_p010_bd10_qp27.
 - The tests cycles_target_noise_depth34, 23 and 12 code the same streams as
   cycles_guard_noise_depth34, 23 and 12 and hold a different figure of the
   same runs (cycles per CTU from PUSH against the worst period), so about two

@@ -177,11 +177,13 @@ build.
 Targets not met:
 
 - Target 1 is missed by two to three times. With the default guard limits
-  the CTU period is 4,640 to 7,997 cycles on the test picture of 10-bit noise
-  at QP 22 and 4,613 to 6,868 on the fractal at QP 27 over the four two-depth
+  the CTU period is 4,639 to 7,996 cycles on the test picture of 10-bit noise
+  at QP 22 and 4,613 to 8,362 on the fractal at QP 27 over the four two-depth
   ranges (`make test-top`, cycles_guard_*, listed as known failures). Over
-  eight seeds of 256x128 noise the largest means are 4,756 to 8,144 and the
-  worst CTU 8,403 (`make perf`, cycles_guard_noise_seed*). The best figures of
+  eight seeds of 256x128 noise the largest means were 4,756 to 8,144 and the
+  worst CTU 8,401 on the build before the rough split choice, which searched
+  these ranges as the current build does (`make perf`,
+  cycles_guard_noise_seed*, not run on this build). The best figures of
   earlier builds were 4,901 to 6,776 on the noise picture. The 1920x1080
   picture of `make perf` ran at 6,668 cycles per CTU with a mean period of
   6,646, bit-exact, on an earlier build, and the two 3840x2160

@@ -138,6 +138,14 @@ Test                                    What it shows
                                         just inside them accepted, unmapped
                                         accesses and W1C writes meeting a
                                         release
+``apb_map``                             a read of every word of the APB window,
+                                        with the register values at start-up
+                                        and ``pslverr``, zero data and
+                                        ``IRQ_STATUS.UNMAPPED`` at every
+                                        address with no register, then a write
+                                        to each such address that must leave
+                                        the registers and both banks as they
+                                        were, and one picture on each bank
 ``apb_read_noise``                      register reads of both banks and every
                                         search register with ``pstrb`` low and
                                         a fresh ``pwdata`` in the setup and the

@@ -222,7 +222,11 @@ more pictures are unfinished, the harness also keeps APB busy with W1C clears
 of ``PIC_DONE`` and with PUSHes of the last picture's shadow set, made only
 while that picture is unfinished, so each must be refused. The harness checks
 ``pslverr``, ``PUSH_ERROR`` and ``IRQ_STATUS`` against the interface
-specification, and the checker checks every reason exactly.
+specification, and the checker checks every reason exactly. The ``--apb-map``
+option of the ``apb_map`` test reads every word address from 0x000 to 0xFFC
+and then writes every address with no register, and each of those accesses
+must give ``pslverr`` and set ``UNMAPPED``, which the harness clears before
+the next one.
 
 No cover point is excluded. The result stalls of both lanes, excluded in the
 16x16 build because its lanes never offered results in the same cycle, are

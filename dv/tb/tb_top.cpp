@@ -93,6 +93,7 @@ struct Options {
   uint64_t watchdog = 200000;
   uint64_t reset_at = 0;
   bool apb_errors = false;
+  bool apb_map = false;
   bool apb_read_noise = false;
   bool verbose = false;
   bool model_only = false;
@@ -214,6 +215,8 @@ class Harness {
   void restart();
   void check_identity();
   void check_apb_errors();
+  bool startup_word(uint32_t addr, uint32_t* value) const;
+  void check_apb_map();
   void push_refused(uint32_t reason_a, uint32_t reason_b);
   void wait_cycles(uint64_t cycles);
   void check_tables(int bank, const tpz::Tables& expected);
@@ -463,6 +466,119 @@ void Harness::check_apb_errors() {
   apb_write(apb::kIrqStatus, apb::kIrqPushRefused | apb::kIrqUnmapped);
   if (apb_read(apb::kIrqStatus) != 0) error("IRQ_STATUS not cleared by its W1C write");
   if (apb_read(apb::kStatus) != apb::kStatusIdle) error("a refused PUSH changed STATUS");
+}
+
+// Value of a mapped word at start-up with PIC_DONE enabled, false for an address with no register
+bool Harness::startup_word(uint32_t addr, uint32_t* value) const {
+  const uint32_t registers[][2] = {{apb::kId, 0x54505A31},
+                                   {apb::kVersion, 0x00010000},
+                                   {apb::kCtrl, 0},
+                                   {apb::kStatus, apb::kStatusIdle},
+                                   {apb::kIrqStatus, 0},
+                                   {apb::kIrqEnable, apb::kIrqPicDone},
+                                   {apb::kPushError, 0},
+                                   {apb::kDoneId, 0},
+                                   {apb::kPicId, 0},
+                                   {apb::kPicSize, 0},
+                                   {apb::kPicFormat, 0},
+                                   {apb::kPicQp, 0},
+                                   {apb::kBaseYLo, 0},
+                                   {apb::kBaseYHi, 0},
+                                   {apb::kBaseCbLo, 0},
+                                   {apb::kBaseCbHi, 0},
+                                   {apb::kBaseCrLo, 0},
+                                   {apb::kBaseCrHi, 0},
+                                   {apb::kStride, 0},
+                                   {apb::kPicSearch, apb::kPicSearchReset},
+                                   {apb::kPicRmdCap, apb::kPicRmdCapReset},
+                                   {apb::kPicRdoCount, apb::kPicRdoCountReset},
+                                   {apb::kPicGuard, apb::kPicGuardReset}};
+  for (const auto& entry : registers) {
+    if (entry[0] == addr) {
+      *value = entry[1];
+      return true;
+    }
+  }
+
+  for (int bank = 0; bank < 2; ++bank) {
+    const tpz::Tables& tables = tables_[bank];
+    uint32_t offset = addr - apb::kTableBank[bank];
+    auto within = [&](uint32_t start, uint32_t words) {
+      return offset >= start && offset < start + 4 * words;
+    };
+    if (within(apb::kLambdaRdo, 52)) {
+      *value = tables.lambda_rdo[(offset - apb::kLambdaRdo) / 4];
+      return true;
+    }
+    if (within(apb::kLambdaRmd, 52)) {
+      *value = tables.lambda_rmd[(offset - apb::kLambdaRmd) / 4];
+      return true;
+    }
+    if (within(apb::kCosts, 9)) {
+      uint32_t k = (offset - apb::kCosts) / 4;
+      *value = 0;
+      for (int j = 0; j < 4; ++j) *value |= uint32_t(tables.cost[4 * k + j]) << (8 * j);
+      return true;
+    }
+  }
+  return false;
+}
+
+// Every word of the APB window read, then every unmapped word written. Each unmapped access
+// must set UNMAPPED and is cleared straight after, so a fault shows at its own address.
+void Harness::check_apb_map() {
+  int read_faults = 0, write_faults = 0, irq_faults = 0;
+  std::map<uint32_t, uint32_t> held;
+  std::vector<uint32_t> unmapped;
+
+  auto check_irq = [&](uint32_t addr, bool mapped) {
+    uint32_t expected = mapped ? 0 : apb::kIrqUnmapped;
+    uint32_t irq = apb_read(apb::kIrqStatus);
+    if (irq != expected && irq_faults++ < 4)
+      error("address map: IRQ_STATUS 0x%08x after access to 0x%03x, expected 0x%08x", irq, addr,
+            expected);
+    if (!mapped) apb_write(apb::kIrqStatus, apb::kIrqUnmapped);
+  };
+
+  // Reads
+  for (uint32_t addr = 0; addr < 0x1000; addr += 4) {
+    uint32_t expected = 0;
+    bool mapped = startup_word(addr, &expected);
+    bool slverr = false;
+    uint32_t data = apb_access(false, addr, 0, &slverr);
+    if ((slverr == mapped || data != expected) && read_faults++ < 4)
+      error("address map: read of 0x%03x gave pslverr %d data 0x%08x, expected pslverr %d data "
+            "0x%08x",
+            addr, slverr, data, !mapped, expected);
+    check_irq(addr, mapped);
+    if (mapped && addr < apb::kTableBank[0]) held[addr] = data;
+    if (!mapped) unmapped.push_back(addr);
+  }
+
+  // Writes
+  for (uint32_t addr : unmapped) {
+    uint32_t data = addr << 20 | addr << 8 | 0x5b;
+    bool slverr = false;
+    apb_write(addr, data, &slverr);
+    if (!slverr && write_faults++ < 4)
+      error("address map: write of 0x%08x to 0x%03x completed without pslverr", data, addr);
+    check_irq(addr, false);
+  }
+
+  // Nothing written
+  check_tables(0, tables_[0]);
+  check_tables(1, tables_[1]);
+  for (const auto& [addr, before] : held) {
+    uint32_t after = apb_read(addr);
+    if (after != before && write_faults++ < 4)
+      error("address map: register 0x%03x reads 0x%08x after the unmapped writes, expected "
+            "0x%08x",
+            addr, after, before);
+  }
+
+  if (read_faults > 4 || write_faults > 4 || irq_faults > 4)
+    error("address map: %d read, %d write and %d IRQ_STATUS faults in all", read_faults,
+          write_faults, irq_faults);
 }
 
 // A refused PUSH may not leave the shadow set, so the next PUSH sees the same settings
@@ -1165,6 +1281,7 @@ void Harness::encode_all() {
   check_tables(0, tables_[0]);
   check_tables(1, tables_[1]);
   apb_write(apb::kIrqEnable, apb::kIrqPicDone);
+  if (options_.apb_map) check_apb_map();
   if (options_.apb_errors) check_apb_errors();
 
   bool uses_bank1 = false;
@@ -1542,6 +1659,7 @@ Options parse_options(int argc, char** argv) {
     else if (arg == "--watchdog") options.watchdog = std::stoull(value());
     else if (arg == "--reset-at") options.reset_at = std::stoull(value());
     else if (arg == "--apb-errors") options.apb_errors = true;
+    else if (arg == "--apb-map") options.apb_map = true;
     else if (arg == "--apb-read-noise") options.apb_read_noise = true;
     else if (arg == "--verbose") options.verbose = true;
     else if (arg == "--model-only") options.model_only = true;

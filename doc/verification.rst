@@ -240,9 +240,12 @@ this load held seven in flight and a PUSH with only three queued was refused.
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 30 one-line faults, drawn once by
-``dv/scripts/mutants.py draw`` with ``shuf`` over the lines of the seven
-units, four or five a unit and half of them in control logic. Each row gives
+``dv/mutants/mutants.tsv`` holds 31 one-line faults. Thirty were drawn once
+by ``dv/scripts/mutants.py draw`` with ``shuf`` over the lines of the seven
+units, four or five a unit and half of them in control logic. Row 44 is not
+drawn. It makes tpz_ctl answer the cost words of the rate-table region outside
+the two banks, and past the nine cost words of a bank, as mapped, and
+``apb_map`` is the test that kills it. Each row gives
 the old text, the new text and the smallest check that must catch it: a
 formal wrapper run as a bounded check, the unit's own testbench for
 tpz_fetch, tpz_rmd and tpz_rdo, or a short subset of the top-level list

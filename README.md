@@ -423,6 +423,12 @@ Known weaknesses:
 - The harness drives `pstrb` high in register reads, which APB4 does not
   allow, except under `--apb-read-noise` (the test apb_read_noise), which
   drives it low with a fresh `pwdata` in both phases of every read.
+- The harness writes registers and tables with all four strobes set, so the
+  byte-lane merge of a partial write is not checked at the top level.
+- `prdata` is zero outside the access phase of a mapped read, but the
+  interface specification leaves it undefined there and no test looks at it.
+  A one-line fault that drives the read multiplexer in writes and idle cycles
+  (`access || !pwrite && mapped` in tpz_ctl) passes every test.
 - The exhaustive search chooses each transform tree on luma J alone, so it
   is not a strict lower bound. On noise at QP 37 the block's J is 0.03%
   below it (`make quality`, quality_noise_planar8_bd8_qp37).

@@ -623,10 +623,10 @@ Test                                    What it checks
 Results
 -------
 
-The table below is the top-level list of a ``.ci/run`` on the current build,
-eight tests at a time with coverage counters and beside a ``make synth`` run,
-which lengthens the wall times, with the default guard limits of 2,600 unless
-a picture names others (89 passed and 0 failed with the same-streams check of
+The table below is the top-level list of a ``.ci/run`` on the current build
+with ``CI_CORES=2``, two tests at a time with coverage counters on an
+otherwise idle machine, with the default guard limits of 2,600 unless
+a picture names others (90 passed and 0 failed with the same-streams check of
 the two ``latency*`` tests, and 15 known failures). Every test that compares streams is bit-exact with all three
 invariants and the harness's own checks, every count stays within the
 picture's GUARD_FALLBACK, and the two ``latency*`` tests give identical
@@ -638,108 +638,110 @@ picture in a row.
 Test                                         Result  Wall  Cycles  Period      Nominal
                                                       (s)    /CTU             max/mean
 ===========================================  ======  ====  ======  ======  ===========
-``one_ctu_p010_bd10_qp32``                   PASS      22  17,403       -  2,600/2,600
-``one_ctu_planar8_bd8_qp22``                 PASS      22  18,715       -  2,600/2,600
-``flat_p010_bd8_qp27``                       PASS      18  15,730       -  2,508/2,508
-``two_wide_planar8_bd8_qp27``                PASS      34  12,570   7,405  2,596/2,596
-``one_wide_p010_bd8_qp37``                   PASS      33  12,750   7,818  2,594/2,593
-``mid_ctu_planar8_bd10_qp22``                PASS      78   7,074   5,453  2,598/2,065
-``mid_ctu_p010_bd10_qp51``                   PASS      74   7,019   5,435  2,598/2,065
-``noise_p010_bd10_qp22``                     PASS     184   6,957   6,560  2,600/2,445
-``noise_planar8_bd8_qp0``                    PASS      21  17,770       -  2,432/2,432
-``cellauto_planar8_bd8_stride4k``            PASS      50   9,792   6,820  2,544/2,460
-``gradients_720p_stripe_p010_bd10_qp27``     PASS     176   5,003   4,667  2,432/1,624
-``back_to_back``                             PASS     106   7,545   5,861  2,600/2,315
-``one_ctu_pictures``                         PASS      46   8,425       -  2,600/2,514
-``ring_reuse``                               PASS      63   7,419   5,324  2,600/2,238
-``apb_errors``                               PASS      52   8,106       -  2,600/2,502
-``apb_read_noise``                           PASS      25   9,839       -  2,600/2,513
-``latency20_seed1``                          PASS      54   7,100   5,912  2,598/2,242
-``latency200_seed2``                         PASS      63   7,155   5,890  2,598/2,242
-``reset_mid_traffic``                        PASS      66   7,741   5,382  2,600/2,124
-``ring_full_one_ctu``                        PASS     280  16,183       -  2,600/2,510
-``cycles_noise_depth34``                     KNOWN     33   5,758   4,703  2,596/2,596
-``cycles_noise_depth23``                     KNOWN     49   8,960   7,996  2,590/2,590
-``cycles_noise_depth12``                     KNOWN     42   7,162   6,216  2,564/2,564
-``second_candidate_64x64``                   PASS      53   5,155   4,681  2,432/2,432
-``flat_ties_mid``                            PASS      88   5,149   4,621  3,072/1,767
-``noise_clip_planar8_bd10_qp22``             PASS      26   5,136   3,904  2,596/2,035
-``edge_200x120_mandel_p010_bd10_qp32``       PASS      34   7,613   6,001  2,600/2,020
-``edge_200x120_noise_planar8_bd8_qp22``      PASS      32   6,270   4,888  2,594/2,033
-``edge_200x120_mid_p010_bd8_qp37``           PASS      22   4,798   4,002  2,596/2,035
-``edge_1080p_stripe_mandel_p010_bd10_qp27``  PASS     337   7,231   7,028  2,600/2,520
-``tu_split_on``                              PASS      31   6,087   4,882  2,564/1,774
-``tu_split_off``                             PASS      24   4,841   3,678  1,728/1,162
-``guard_not_reached``                        PASS      31  11,876  10,195  3,136/3,136
-``guard_split_only``                         PASS      24   9,733   8,067  2,240/2,240
-``guard_both``                               PASS      21   8,437   6,723  2,128/2,128
-``search_settings_back_to_back``             PASS      90   5,236   4,190  3,072/1,978
-``cycles_target_noise_reset``                KNOWN     50   8,209   6,769  2,432/2,432
-``cycles_target_noise_depth34``              KNOWN     29   5,758   4,703  2,596/2,596
-``cycles_target_noise_depth23``              KNOWN     46   8,960   7,996  2,590/2,590
-``cycles_target_noise_depth12``              KNOWN     38   7,162   6,216  2,564/2,564
-``other_rank_every_size``                    PASS      58   4,600   3,978  2,816/1,985
-``chroma34_depth24``                         PASS      51  12,076  10,704  3,264/3,264
-``unsplit_wins_depth01``                     PASS      54   5,201   4,706  2,432/2,432
-``unsplit_wins_depth12``                     PASS      70   7,261   6,783  2,816/2,816
-``loop_handover_depth24_mandel``             PASS      55  12,226  11,041  3,264/3,264
-``loop_handover_whole_range_saddle``         PASS      90  17,244  15,814  6,556/6,556
-``chroma_later_winner_every_size``           PASS      18   5,580   6,689  3,072/2,095
-``chroma_nxn_derived_mode``                  PASS      13   9,290       -  3,072/3,072
-``chroma_edges_p010_bd10_qp22``              PASS      34  14,007   9,536  6,556/4,249
-``chroma_edges_planar8_bd8_qp32``            PASS      26  10,770   8,601  3,264/2,781
-``rough_split_split_ripple``                 PASS      50  10,238   8,875  3,076/3,076
-``rough_split_fallback_mandel``              PASS      74   7,052   6,187  2,184/2,168
-``rough_split_unsplit_mandel``               PASS      56  11,004   9,762  4,354/3,510
-``rough_split_margin0_mandel``               PASS      40   8,470   7,129  2,688/2,636
-``rough_split_margin15_mandel``              PASS      79  16,277  15,077  6,360/5,884
-``rough_split_off_on_saddle``                PASS      80   7,839   7,086  2,596/2,513
-``rough_split_edge_mandel``                  PASS     112   6,876   5,759  2,600/2,017
-``rough_split_depth04_mandel``               PASS      73  12,007  11,352  5,080/4,014
-``rough_split_depth13_mandel``               PASS     160  10,693  10,461  5,200/3,720
-``rough_split_depth24_saddle``               PASS     170  10,935  10,631  4,220/3,306
-``rough_split_one_ctu``                      PASS      14  12,534       -  2,600/2,588
-``rough_split_back_to_back``                 PASS     106   7,025   5,870  2,600/2,186
-``guard_floor_limits``                       PASS      46   5,629   5,042  3,072/1,992
-``cycles_guard_noise_depth34``               KNOWN     30   5,758   4,703  2,596/2,596
-``cycles_guard_noise_depth23``               KNOWN     53   8,960   7,996  2,590/2,590
-``cycles_guard_noise_depth12``               KNOWN     38   7,162   6,216  2,564/2,564
-``cycles_guard_noise_depth01``               KNOWN     32   5,608   4,639  2,432/2,432
-``cycles_guard_mandel_depth34``              KNOWN     29   5,680   4,613  2,596/2,596
-``cycles_guard_mandel_depth23``              KNOWN     46   9,382   8,362  2,590/2,590
-``cycles_guard_mandel_depth12``              KNOWN     38   7,938   6,935  2,564/2,564
-``cycles_guard_mandel_depth01``              KNOWN     32   6,431   5,466  2,432/2,432
-``random_mixed_seed101``                     PASS      22   5,686   4,380  3,072/2,181
-``random_mixed_seed102``                     PASS      30   4,804   2,999  2,636/1,696
-``random_mixed_seed103``                     PASS      34   5,576   3,442  3,136/2,482
-``random_mixed_seed104``                     PASS      27   5,290   2,956  3,072/2,496
-``random_spec33_seed201``                    PASS      24   4,622   3,256  3,072/2,160
-``random_spec33_seed202``                    PASS      23   4,639   2,346  3,072/2,184
-``random_spec33_seed203``                    PASS      21   4,430   1,964  2,596/1,742
-``random_spec44_seed301``                    PASS      21   4,214   1,989  3,072/2,172
-``random_spec44_seed302``                    PASS      23   5,013   3,638  3,072/2,640
-``random_spec44_seed303``                    PASS      24   4,632   3,326  3,072/2,640
-``random_flat_seed401``                      PASS      16   3,431   1,980  3,072/1,998
-``random_flat_seed402``                      PASS      21   3,609   2,007  3,072/1,508
-``tu_split_depth33_rdo2``                    PASS       7  10,338       -  3,072/3,072
-``nxn_spec_stripes_p010_bd10_qp22``          PASS      21   7,788   5,995  3,072/3,072
-``nxn_spec_stripes_planar8_bd8_qp37``        PASS      17   7,447   5,866  3,072/3,072
-``nxn_only_stripes_p010_bd8_qp30``           PASS      14   6,310   4,840  3,072/3,072
-``nxn_edge_stripes_planar8_bd10_qp45``       PASS      28   5,434   4,193  3,072/2,250
-``nxn_guard_stripes_p010_bd10_qp27``         PASS      31   5,706   4,725  2,596/2,596
-``split8_stripes_p010_bd10_qp27``            PASS      28  12,251  10,668  3,136/3,136
-``split8_stripes_planar8_bd8_qp17``          PASS      20   6,942   5,705  3,072/3,072
-``split8_rdo1_stripes_planar8_bd10_qp32``    PASS      27  11,542  10,068  3,136/3,136
-``split8_stripes_p010_bd8_qp12``             PASS      17   7,158   5,712  3,072/3,072
-``split8_off_stripes_p010_bd8_qp37``         PASS      23   9,540   7,909  2,240/2,240
-``split8_off_stripes_planar8_bd10_qp22``     PASS      16   6,157   4,996  2,176/2,176
-``speculation_one_ctu``                      PASS      13   9,033       -  3,072/3,072
-``speculation_back_to_back``                 PASS      29   7,898   7,151  3,136/3,090
-``random_stripes34_seed901``                 PASS      23   5,714   4,503  3,072/2,976
-``random_stripes23_seed902``                 PASS      30   8,134   5,842  2,912/2,286
-``random_init_seed3``                        PASS      12  17,403       -  2,600/2,600
-``random_init_seed11``                       PASS       6  11,119       -  2,596/2,596
-``random_init_seed17``                       PASS       9   7,796       -  3,072/3,072
+``one_ctu_p010_bd10_qp32``                   PASS       9  17,403       -  2,600/2,600
+``one_ctu_planar8_bd8_qp22``                 PASS       9  18,715       -  2,600/2,600
+``flat_p010_bd8_qp27``                       PASS       6  15,730       -  2,508/2,508
+``two_wide_planar8_bd8_qp27``                PASS       9  12,570   7,405  2,596/2,596
+``one_wide_p010_bd8_qp37``                   PASS      12  12,750   7,818  2,594/2,593
+``mid_ctu_planar8_bd10_qp22``                PASS      24   7,074   5,453  2,598/2,065
+``mid_ctu_p010_bd10_qp51``                   PASS      20   7,019   5,435  2,598/2,065
+``noise_p010_bd10_qp22``                     PASS      76   6,957   6,560  2,600/2,445
+``noise_planar8_bd8_qp0``                    PASS       7  17,770       -  2,432/2,432
+``cellauto_planar8_bd8_stride4k``            PASS      14   9,792   6,820  2,544/2,460
+``gradients_720p_stripe_p010_bd10_qp27``     PASS      70   5,003   4,667  2,432/1,624
+``back_to_back``                             PASS      42   7,545   5,861  2,600/2,315
+``one_ctu_pictures``                         PASS      24   8,425       -  2,600/2,514
+``ring_reuse``                               PASS      34   7,419   5,324  2,600/2,238
+``apb_errors``                               PASS      23   8,106       -  2,600/2,502
+``apb_map``                                  PASS      13  12,671       -  2,600/2,554
+``apb_read_noise``                           PASS      11   9,839       -  2,600/2,513
+``latency20_seed1``                          PASS      30   7,100   5,912  2,598/2,242
+``latency200_seed2``                         PASS      31   7,155   5,890  2,598/2,242
+``reset_mid_traffic``                        PASS       1   7,741   5,382  2,600/2,124
+``ring_full_one_ctu``                        PASS     127  16,183       -  2,600/2,510
+``cycles_noise_depth34``                     KNOWN     16   5,758   4,703  2,596/2,596
+``cycles_noise_depth23``                     KNOWN     25   8,960   7,996  2,590/2,590
+``cycles_noise_depth12``                     KNOWN     20   7,162   6,216  2,564/2,564
+``second_candidate_64x64``                   PASS      29   5,155   4,681  2,432/2,432
+``flat_ties_mid``                            PASS      44   5,149   4,621  3,072/1,767
+``noise_clip_planar8_bd10_qp22``             PASS      14   5,136   3,904  2,596/2,035
+``edge_200x120_mandel_p010_bd10_qp32``       PASS      21   7,613   6,001  2,600/2,020
+``edge_200x120_noise_planar8_bd8_qp22``      PASS      18   6,270   4,888  2,594/2,033
+``edge_200x120_mid_p010_bd8_qp37``           PASS      13   4,798   4,002  2,596/2,035
+``edge_1080p_stripe_mandel_p010_bd10_qp27``  PASS     155   7,231   7,028  2,600/2,520
+``tu_split_on``                              PASS      17   6,087   4,882  2,564/1,774
+``tu_split_off``                             PASS      14   4,841   3,678  1,728/1,162
+``guard_not_reached``                        PASS      16  11,876  10,195  3,136/3,136
+``guard_split_only``                         PASS      13   9,733   8,067  2,240/2,240
+``guard_both``                               PASS      12   8,437   6,723  2,128/2,128
+``search_settings_back_to_back``             PASS      50   5,236   4,190  3,072/1,978
+``cycles_target_noise_reset``                KNOWN     23   8,209   6,769  2,432/2,432
+``cycles_target_noise_depth34``              KNOWN     16   5,758   4,703  2,596/2,596
+``cycles_target_noise_depth23``              KNOWN     25   8,960   7,996  2,590/2,590
+``cycles_target_noise_depth12``              KNOWN     20   7,162   6,216  2,564/2,564
+``cycles_period_noise_reset``                PASS      28   8,209   6,769  2,432/2,432
+``other_rank_every_size``                    PASS      36   4,600   3,978  2,816/1,985
+``chroma34_depth24``                         PASS      33  12,076  10,704  3,264/3,264
+``unsplit_wins_depth01``                     PASS      30   5,201   4,706  2,432/2,432
+``unsplit_wins_depth12``                     PASS      39   7,261   6,783  2,816/2,816
+``loop_handover_depth24_mandel``             PASS      33  12,226  11,041  3,264/3,264
+``loop_handover_whole_range_saddle``         PASS      47  17,244  15,814  6,556/6,556
+``chroma_later_winner_every_size``           PASS      12   5,580   6,689  3,072/2,095
+``chroma_nxn_derived_mode``                  PASS       7   9,290       -  3,072/3,072
+``chroma_edges_p010_bd10_qp22``              PASS      20  14,007   9,536  6,556/4,249
+``chroma_edges_planar8_bd8_qp32``            PASS      15  10,770   8,601  3,264/2,781
+``rough_split_split_ripple``                 PASS      28  10,238   8,875  3,076/3,076
+``rough_split_fallback_mandel``              PASS      39   7,052   6,187  2,184/2,168
+``rough_split_unsplit_mandel``               PASS      31  11,004   9,762  4,354/3,510
+``rough_split_margin0_mandel``               PASS      24   8,470   7,129  2,688/2,636
+``rough_split_margin15_mandel``              PASS      44  16,277  15,077  6,360/5,884
+``rough_split_off_on_saddle``                PASS      44   7,839   7,086  2,596/2,513
+``rough_split_edge_mandel``                  PASS      56   6,876   5,759  2,600/2,017
+``rough_split_depth04_mandel``               PASS      37  12,007  11,352  5,080/4,014
+``rough_split_depth13_mandel``               PASS      87  10,693  10,461  5,200/3,720
+``rough_split_depth24_saddle``               PASS      96  10,935  10,631  4,220/3,306
+``rough_split_one_ctu``                      PASS       9  12,534       -  2,600/2,588
+``rough_split_back_to_back``                 PASS      57   7,025   5,870  2,600/2,186
+``guard_floor_limits``                       PASS      24   5,629   5,042  3,072/1,992
+``cycles_guard_noise_depth34``               KNOWN     16   5,758   4,703  2,596/2,596
+``cycles_guard_noise_depth23``               KNOWN     26   8,960   7,996  2,590/2,590
+``cycles_guard_noise_depth12``               KNOWN     20   7,162   6,216  2,564/2,564
+``cycles_guard_noise_depth01``               KNOWN     16   5,608   4,639  2,432/2,432
+``cycles_guard_mandel_depth34``              KNOWN     16   5,680   4,613  2,596/2,596
+``cycles_guard_mandel_depth23``              KNOWN     26   9,382   8,362  2,590/2,590
+``cycles_guard_mandel_depth12``              KNOWN     22   7,938   6,935  2,564/2,564
+``cycles_guard_mandel_depth01``              KNOWN     18   6,431   5,466  2,432/2,432
+``random_mixed_seed101``                     PASS      14   5,686   4,380  3,072/2,181
+``random_mixed_seed102``                     PASS      14   4,804   2,999  2,636/1,696
+``random_mixed_seed103``                     PASS      16   5,576   3,442  3,136/2,482
+``random_mixed_seed104``                     PASS      11   5,290   2,956  3,072/2,496
+``random_spec33_seed201``                    PASS      13   4,622   3,256  3,072/2,160
+``random_spec33_seed202``                    PASS      13   4,639   2,346  3,072/2,184
+``random_spec33_seed203``                    PASS      11   4,430   1,964  2,596/1,742
+``random_spec44_seed301``                    PASS      12   4,214   1,989  3,072/2,172
+``random_spec44_seed302``                    PASS      14   5,013   3,638  3,072/2,640
+``random_spec44_seed303``                    PASS      13   4,632   3,326  3,072/2,640
+``random_flat_seed401``                      PASS      10   3,431   1,980  3,072/1,998
+``random_flat_seed402``                      PASS      10   3,609   2,007  3,072/1,508
+``tu_split_depth33_rdo2``                    PASS       4  10,338       -  3,072/3,072
+``nxn_spec_stripes_p010_bd10_qp22``          PASS      11   7,788   5,995  3,072/3,072
+``nxn_spec_stripes_planar8_bd8_qp37``        PASS      10   7,447   5,866  3,072/3,072
+``nxn_only_stripes_p010_bd8_qp30``           PASS       9   6,310   4,840  3,072/3,072
+``nxn_edge_stripes_planar8_bd10_qp45``       PASS      15   5,434   4,193  3,072/2,250
+``nxn_guard_stripes_p010_bd10_qp27``         PASS      16   5,706   4,725  2,596/2,596
+``split8_stripes_p010_bd10_qp27``            PASS      17  12,251  10,668  3,136/3,136
+``split8_stripes_planar8_bd8_qp17``          PASS      10   6,942   5,705  3,072/3,072
+``split8_rdo1_stripes_planar8_bd10_qp32``    PASS      16  11,542  10,068  3,136/3,136
+``split8_stripes_p010_bd8_qp12``             PASS      10   7,158   5,712  3,072/3,072
+``split8_off_stripes_p010_bd8_qp37``         PASS      16   9,540   7,909  2,240/2,240
+``split8_off_stripes_planar8_bd10_qp22``     PASS      10   6,157   4,996  2,176/2,176
+``speculation_one_ctu``                      PASS       7   9,033       -  3,072/3,072
+``speculation_back_to_back``                 PASS      22   7,898   7,151  3,136/3,090
+``random_stripes34_seed901``                 PASS      17   5,714   4,503  3,072/2,976
+``random_stripes23_seed902``                 PASS      25   8,134   5,842  2,912/2,286
+``random_init_seed3``                        PASS       6  17,403       -  2,600/2,600
+``random_init_seed11``                       PASS       4  11,119       -  2,596/2,596
+``random_init_seed17``                       PASS       6   7,796       -  3,072/3,072
 ===========================================  ======  ====  ======  ======  ===========
 
 In the cycle tests the encoder's real cycles from a CTU's first job to its

@@ -344,6 +344,12 @@ edge_1080p_stripe_mandel_p010_bd10_qp27 (144 s), ring_full_one_ctu (140 s),
 gradients_720p_stripe_p010_bd10_qp27 (91 s) and noise_p010_bd10_qp22 (86 s). Every run prints its five
 longest tests and the summed test time after each list.
 
+With ``CI_CORES=2`` on an otherwise idle 8-core machine, ``.ci/run`` in a
+fresh clone with an empty ``HOME`` took 45 minutes: 1,791 s for the first
+phase, whose top-level tests add up to 2,593 s, 11 s for formal and 880 s for
+the 27 mutant rows. That run has not been repeated on a machine with only two
+cores.
+
 The mutant phase with ccache was timed as ``make mutants JOBS=2``, the form a
 2-core CI machine runs, on a shared machine at a load of 16 to 20 on its 8
 cores, so the figures are longer than an idle machine would give. It took

@@ -142,7 +142,7 @@ build.
 | Figure | Value | Target |
 |---|---|---|
 | Model self-tests | 467 passed, 0 failed | `make test-model` |
-| Top-level tests, bit-exact with all three invariants, 200-cycle latency and 10% stalls by default | 89 passed, 0 failed, 15 known failures (the cycle budgets below) | `make test-top` |
+| Top-level tests, bit-exact with all three invariants, 200-cycle latency and 10% stalls by default | 90 passed, 0 failed, 15 known failures (the cycle budgets below) | `make test-top` |
 | tpz_rdo unit tests | 49 passed, 0 failed | `make test-rdo` |
 | tpz_rmd unit tests, with every rough split choice compared with the model and every CTU's cycles equal with `ROUGH_SPLIT` set and clear | 21 passed, 0 failed | `make test-rmd` |
 | tpz_fetch unit tests | 17 passed, 0 failed | `make test-fetch` |
@@ -166,11 +166,11 @@ build.
 | Place and route of tpz_ctl, reset margin 3 | fails: detailed route runs out of memory at 15.8 GB under a 16 GB cap; after global route, setup +3.4 ps | `make pnr` (`PNR_UNITS=tpz_ctl PNR_CORES=2 PNR_MEMORY_KB=16000000`) |
 | Gate-level reset from X in Icarus, every control output known after reset | tpz_out routed netlist, 8 outputs; tpz_ctl synthesized netlist with the reset margin of 3, 4 outputs | `make gl-reset` (`GL_STAGE=synth` for tpz_ctl) |
 | Formal proofs, unbounded | 5 of 5 proved | `make formal` |
-| Line / branch coverage of the RTL over the top-level tests | 97.3% / 97.6% | `make coverage` |
+| Line / branch coverage of the RTL over the top-level tests | 97.4% / 97.6% | `make coverage` |
 | Test plan cover points hit | 44 of 44, none excluded | `make coverage` |
-| Mutants of tpz_ctl, tpz_fetch, tpz_rmd, tpz_rdo, tpz_tree and tpz_out (26 rows) | 22 killed (6 of them by bounded formal checks), 2 proved equivalent by eqy (2, 30), 2 waived (17, 37) | `make mutants` |
-| Whole CI run (`.ci/run`) in a fresh clone with an empty HOME | 24 minutes on 8 cores beside a `make synth` run (checks 873 s, formal 21 s, mutants 507 s), 708 passed and 0 failed over every test program, 31 known failures (later commits change documents only) | |
-| Mutant phase on 2 cores with ccache, on a shared machine at a load of 16 to 20 on 8 cores | 2,770 s, 26 of 26 passed: unmutated builds 564 s, top-level rows 99 to 209 s, tpz_rdo rows 96 to 190 s and 745 s for the one row that changes the model's header | `make mutants JOBS=2` |
+| Mutants of tpz_ctl, tpz_fetch, tpz_rmd, tpz_rdo, tpz_tree and tpz_out (27 rows) | 23 killed (6 of them by bounded formal checks), 2 proved equivalent by eqy (2, 30), 2 waived (17, 37) | `make mutants` |
+| Whole CI run (`.ci/run`) in a fresh clone with an empty HOME, with `CI_CORES=2` (two make and test jobs) on an otherwise idle 8-core machine | 45 minutes (checks 1,791 s, formal 11 s, mutants 880 s), 710 passed and 0 failed over every test program, 31 known failures | |
+| Mutant phase of the same run, with ccache | 880 s, 27 of 27 passed: unmutated builds 125 s, top-level rows 42 to 61 s, tpz_rdo rows 33 to 135 s | `make mutants JOBS=2` |
 
 ## Known issues
 
@@ -356,13 +356,13 @@ Known weaknesses:
   tpz_tree comes to 261,888 cells with its edge maps stubbed (`make
   synth-unit`, on the constraints with clock uncertainty).
 - tpz_rdo is 3,163,396 of the design's 4,139,767 cells (`make synth`).
-- `.ci/run` has not been run on 2 cores. Its first phase is bound by the
-  top-level lists with coverage counters, whose tests added up to 2,291 s in
-  an earlier run on 8 cores alone, about 19 minutes when spread over 2
-  cores, and to 5,853 s in the last run, beside a `make synth` that slowed
-  every test. Its longest tests are edge_1080p_stripe_mandel_p010_bd10_qp27,
-  ring_full_one_ctu, noise_p010_bd10_qp22 and
-  gradients_720p_stripe_p010_bd10_qp27.
+- `.ci/run` has been run with `CI_CORES=2`, which limits make and the test
+  lists to two jobs, in 45 minutes on an otherwise idle 8-core machine, but
+  not on a machine with only 2 cores. Its first phase (1,791 s) is bound by
+  the top-level lists with coverage counters, whose longest tests are
+  edge_1080p_stripe_mandel_p010_bd10_qp27 (155 s), ring_full_one_ctu
+  (127 s), rough_split_depth24_saddle (96 s) and rough_split_depth13_mandel
+  (87 s).
 - The tests cycles_target_noise_depth34, 23 and 12 code the same streams as
   cycles_guard_noise_depth34, 23 and 12 and hold a different figure of the
   same runs (cycles per CTU from PUSH against the worst period), so about two

@@ -149,8 +149,8 @@ void CtuSearch::mark_reached(int x, int y, int depth) {
 }
 
 // Rough tree cost T of a reached CU, narrowing every inside CU with both sides on the way. The value
-// returned for a CU that crosses the picture edge is never used. Only a CU whose parent has a 2Nx2N
-// hypothesis is narrowed.
+// returned for a CU that crosses the picture edge is never used. A CU goes to its split alone only
+// where its parent has a 2Nx2N hypothesis or its children explore no split.
 uint64_t CtuSearch::tree_cost(int x, int y, int depth, bool parent_2nx2n) {
   const CuShape cu = shape(x, y, depth);
   if (!cu.coded) return 0;
@@ -168,7 +168,9 @@ uint64_t CtuSearch::tree_cost(int x, int y, int depth, bool parent_2nx2n) {
   for (int k = 0; k < 4; ++k) kids += tree_cost(x + half * (k & 1), y + half * (k >> 1), depth + 1, cu.has_2nx2n);
   if (!cu.has_2nx2n) return kids;
 
-  if (parent_2nx2n) result_.narrow[pu_index(depth, x, y)] = rough_split_choice(own, kids, cfg_.split_margin);
+  const Narrow choice = rough_split_choice(own, kids, cfg_.split_margin);
+  const bool kids_whole = depth + 1 >= std::min(3, int(cfg_.depth_max));
+  result_.narrow[pu_index(depth, x, y)] = choice == kNarrowSplit && !parent_2nx2n && !kids_whole ? kNarrowNone : choice;
   return std::min(own, kids);
 }
 

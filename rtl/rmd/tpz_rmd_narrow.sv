@@ -179,21 +179,24 @@ module tpz_rmd_narrow
       + (split_margin[3] ? ScaledW'(node_low) << 3 : '0);
   assign node_loses = {node_diff, 4'd0} > node_scaled;
 
-  // Only a CU whose parent has a 2Nx2N hypothesis, whose PU is searched,
-  // is narrowed
+  // A CU goes to its split alone only where its parent's PU is searched or
+  // its children are leaves, which explore no split
   logic [NarrowPuW-1:0] parent_pu;
   logic parent_searched;
+  logic split_allowed;
 
   assign parent_pu = node_depth == 2'd2 ? NarrowPuW'(PuBase[1]) + NarrowPuW'(node_index[3:2])
       : NarrowPuW'(PuBase[0]);
   assign parent_searched = node_depth != 2'd0 && searched[parent_pu];
+  assign split_allowed = parent_searched || node_from_leaf;
 
   assign choice_wr_en = node_valid && rough_split;
   assign choice_wr_pu = node_pu;
 
   always_comb begin
     choice_wr_value = NarrowNone;
-    if (node_loses && parent_searched) choice_wr_value = node_unsplit ? NarrowUnsplit : NarrowSplit;
+    if (node_loses && node_unsplit) choice_wr_value = NarrowUnsplit;
+    else if (node_loses && split_allowed) choice_wr_value = NarrowSplit;
   end
 
   always_ff @(posedge clk) begin

@@ -352,13 +352,16 @@ A small PU predicts well from original neighbours and its rough cost carries
 no residual, so the children often read cheaper than the CU. On 60-degree
 stripes with a period of 8 samples, for example, the children's rough cost is
 well below the CU's at every depth, while the encoder codes the CTU as one
-64x64 CU. The choice therefore leaves every CU whose parent has no 2Nx2N
-hypothesis with both sides. Such a CU is the shallowest with a hypothesis on
-its path, so its unsplit hypotheses run beside its children and cost the
-count little beyond them, and a range of two adjacent depths is searched as
-with ``ROUGH_SPLIT`` clear. Below it, unsplit hypotheses run after the
-children and take their whole chain from the budget, and there the choice
-saves it.
+64x64 CU. Narrowed to its split at every depth, such a CTU would lose every
+unsplit hypothesis above 8x8. A CU is therefore narrowed to its split only
+where its parent has a 2Nx2N hypothesis, or where its children explore no
+split and the choice decides a single level. The shallowest CU with a
+hypothesis in a wider range, such as the 64x64 CU over the whole depth range,
+keeps its unsplit side. Its unsplit hypotheses run beside its children and
+cost the count little beyond them. Below it they run after the children and
+take their whole chain from the budget, and there the choice saves it. In a
+range of two adjacent depths the choice narrows the shallowest CUs both
+ways.
 
 Let ``B`` of a searched PU be the ``Jrmd`` of its first candidate, doubled
 for 64x64 and 32x32 PUs because their SATD covers half of their 8x8 blocks.
@@ -372,13 +375,14 @@ The rough tree cost ``T`` of a reached inside CU is
   hypothesis, and the sum of ``T`` over its four children.
 
 A *narrowed* CU is an inside CU of depth ``d < 3`` that has a 2Nx2N
-hypothesis, explores its split and whose parent has a 2Nx2N hypothesis. With
-``own`` its ``B``, ``kids`` the sum of ``T`` over its children and
-``m = SPLIT_MARGIN``, it is
+hypothesis and explores its split. With ``own`` its ``B``, ``kids`` the sum of
+``T`` over its children and ``m = SPLIT_MARGIN``, it is
 
 * narrowed to its unsplit hypothesis (it explores no split) when
   ``16 * kids > (16 + m) * own``;
-* narrowed to its split when ``16 * own > (16 + m) * kids``;
+* narrowed to its split when ``16 * own > (16 + m) * kids`` and either its
+  parent has a 2Nx2N hypothesis or ``d + 1 >= min(DEPTH_MAX, 3)``, so that
+  its children explore no split;
 * left with both sides otherwise.
 
 The rough search and ``T`` take the CUs reached and their
@@ -388,7 +392,9 @@ depend on the guard or on any other encoder decision. 8x8 CUs are never
 narrowed. For example, with ``m = 3`` a 32x32 CU with ``own = 900`` inside a
 64x64 CU with a 2Nx2N hypothesis keeps both sides for ``kids`` from 758 to
 1,068, is narrowed to its split below 758 and to its unsplit hypothesis above
-1,068. With ``DEPTH_MIN = 1`` the same CU is never narrowed.
+1,068. With ``DEPTH_MIN = 1`` the same CU is still narrowed to its unsplit
+hypothesis above 1,068, and to its split below 758 only when ``DEPTH_MAX`` is
+2.
 
 Early RDO skip
 ~~~~~~~~~~~~~~
@@ -579,7 +585,8 @@ codes an unsplit hypothesis and explores its split, and in wider ranges the
 deeper levels run one after another in the child context.
 
 For example, over the whole depth range the 64x64 CU of an inside CTU is
-never narrowed and runs beside its children. Its full search costs at most
+never narrowed to its split, and unless it is narrowed to its unsplit
+hypothesis it runs beside its children. Its full search then costs at most
 ``max(1,064, 2,176) + 4 = 2,180`` in chain, within every ``GUARD_FALLBACK``
 that PUSH accepts, while a 32x32 or 16x16 CU narrowed to its split codes its
 split alone.

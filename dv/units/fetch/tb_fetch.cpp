@@ -172,6 +172,7 @@ class FetchBench {
   std::vector<PictureRun> runs_;
   uint64_t cycle_ = 0;
   int errors_ = 0;
+  int budget_misses_ = 0;
 
   // Picture handover and descriptor order
   size_t next_pic_ = 0;
@@ -439,18 +440,25 @@ void FetchBench::check_bursts(PictureRun& run) {
     error("picture %d: %llu bursts, more than the %llu of paired and merged row segments",
           int(&run - runs_.data()), (unsigned long long)bursts, (unsigned long long)bound);
 
+  // Mean period over whole fetch units, from the last CTU of the first unit (a pair, or a lone
+  // CTU in a one-column picture) to the last descriptor. The two CTUs of a pair come out a cycle
+  // apart, so a start in mid-pair would skew the mean.
   double interval = 0;
-  if (run.desc_cycles.size() > 3)
-    interval = double(run.desc_cycles.back() - run.desc_cycles[2]) / (run.desc_cycles.size() - 3);
+  size_t first_end = run.columns > 1 ? 1 : 0;
+  if (run.desc_cycles.size() > first_end + 1)
+    interval = double(run.desc_cycles.back() - run.desc_cycles[first_end]) /
+               (run.desc_cycles.size() - 1 - first_end);
   std::printf("picture %d %ux%u %s bd%d stride %u/%u: %llu bursts (bound %llu), %llu beats, "
               "%zu distinct, %.0f cycles per CTU\n",
               int(&run - runs_.data()), run.spec.width, run.spec.height,
               run.spec.planar8 ? "planar8" : "p010", run.spec.bd10 ? 10 : 8, run.layout.stride_y,
               run.layout.stride_c, (unsigned long long)bursts, (unsigned long long)bound,
               (unsigned long long)beats, seen.size(), interval);
-  if (options_.budget > 0 && interval > options_.budget)
+  if (options_.budget > 0 && interval > options_.budget) {
     error("picture %d: %.0f cycles per CTU, budget %.0f", int(&run - runs_.data()), interval,
           options_.budget);
+    ++budget_misses_;
+  }
 }
 
 void FetchBench::reset() {
@@ -589,6 +597,9 @@ int FetchBench::run() {
   std::printf("max bursts outstanding %zu\n", memory_.max_outstanding_seen());
   std::printf("%s: %d errors in %llu cycles\n", errors_ ? "FAIL" : "PASS", errors_,
               (unsigned long long)cycle_);
+
+  // Exit code 3 lets the runner keep a missed budget apart from a data or protocol error
+  if (errors_ && errors_ == budget_misses_) return 3;
   return errors_ ? 1 : 0;
 }
 

@@ -100,8 +100,8 @@ def run_one(test, log_dir, default_timeout, coverage_dir, stop_on_fail):
     return result
 
 
-# Exit codes of the top-level harness when missed targets are its only errors
-KNOWN_CODES = {"cycle-budget": 3, "quality": 4}
+# Exit codes of a testbench when missed targets are its only errors
+KNOWN_CODES = {"cycle-budget": 3, "quality": 4, "fetch-budget": 3}
 
 
 # A test known to miss a cycle budget or the quality target must still be bit-exact, so any other

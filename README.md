@@ -159,8 +159,8 @@ build.
 | 4x4 loop turn, first prediction beat of one loop job to that of a job spliced from it (architecture: 9) | 9 cycles, 10 for the second job of a lane's pair, also with blocks predicted on both lanes; asserted on every loop job whose original was loaded when it was taken | `make test-rdo` (loop_chain*) |
 | RDO lane issue interval, 4x4 / 8x8 / 16x16 / 32x32 | 1 / 4 / 16 / 64 cycles | `make test-rdo` |
 | tpz_rmd cycles per CTU with every list at 10, depths {0,1} / {1,2} / {2,3} / {3,4} / 0 to 4 | 2,628 / 2,618 / 2,623 / 2,890 / 6,763 at most, the same with `ROUGH_SPLIT` set and clear | `make test-rmd` (depth_*) |
-| Fetch period per CTU at 200-cycle latency, 1280x128 with packed strides and the luma base on a 4 KB boundary (chroma 64 bytes past one, Cr 128 bytes in 8-bit planar), P010 / 8-bit planar | 1,286 / 1,603 (budget 1,296 / 1,664) | `make test-fetch` (budget_p010, budget_planar8) |
-| Mean fetch period per CTU of a picture (descriptor interval from its third CTU on) at 200-cycle latency, over a sweep of 3,780 runs: sizes 64x512, 128x512, 192x512, 200x512, 256x512, 320x384, 640x192, 1000x128, 1216x128, 1280x128, 1352x128, 1920x128, 3840x64 and 4096x64; strides the packed stride plus 64k bytes for k from 0 to 64 on both planes together, and 40 to 120 random pairs of 64-byte multiples per size; seven pictures a run with the luma base 0 to 384 bytes past a 4 KB boundary in steps of 64, Cb 64 and Cr 128 bytes further; worst rows, P010 / 8-bit planar | 1,337 / 1,631 at 1280x128, 1,360 / 1,648 at most over the swept sizes of an even number of CTU columns (1920x128 / 4096x64), 1,405 / 1,717 at 1216x128 and 2,618 / 3,248 at 64x512. In this measure the 8-bit budget held on every swept picture of an even number of CTU columns, and the P010 budget on those whose luma base and stride are also multiples of 256 bytes, up to 1,352 wide. These figures are not bounds for other sizes, strides or bases, nor for the period of one CTU pair (see Known issues) | `make perf` (layout_*, the worst rows of the sweep) |
+| Fetch period per CTU at 200-cycle latency, the mean over whole CTU pairs of a picture (descriptor of its second CTU to its last descriptor, or of its first CTU in a picture one CTU wide), 1280x128 with packed strides and the luma base on a 4 KB boundary (chroma 64 bytes past one, Cr 128 bytes in 8-bit planar), P010 / 8-bit planar | 1,324 / 1,648 against budgets of 1,296 / 1,664. The P010 budget is missed | `make test-fetch` (budget_p010, a known failure, and budget_planar8) |
+| Fetch period per CTU in the same measure at 200-cycle latency, over a sweep of 3,780 runs: sizes 64x512, 128x512, 192x512, 200x512, 256x512, 320x384, 640x192, 1000x128, 1216x128, 1280x128, 1352x128, 1920x128, 3840x64 and 4096x64; strides the packed stride plus 64k bytes for k from 0 to 64 on both planes together, and 70 random pairs per size and format drawn for this sweep, each stride the packed stride plus a random multiple of 64 bytes below 4,096; seven pictures a run with the luma base 0 to 384 bytes past a 4 KB boundary in steps of 64, Cb 64 and Cr 128 bytes further; worst rows, P010 / 8-bit planar | 1,376 / 1,680 at 1280x128, 1,444 / 1,702 at most over the swept sizes of an even number of CTU columns (128x512 / 256x512), 1,442 / 1,761 at 1216x128 and 2,615 / 3,248 at 64x512. The 8-bit budget held on 7,813 of the 13,230 8-bit pictures, among them every picture of an even number of CTU columns whose luma base is a multiple of 256 bytes, and on none of an odd number of CTU columns. The P010 budget held on 261 of the 13,230 P010 pictures, among them every picture of an even number of CTU columns up to 1,352 wide with both strides at 4,096 bytes. It was missed on every picture of 3840x64 and 4096x64, on every picture of an odd number of CTU columns except 64x512 with packed strides, and at every swept base of 1280x128 with packed strides (1,319 to 1,375). These figures are not bounds for other sizes, strides or bases, nor for the period of one CTU pair (see Known issues) | `make perf` (layout_*, the worst rows of the sweep) |
 | Whole design at 2,600 ps, slow corner, setup only, before placement with paths from `rst_n` cut (the reset net is not buffered yet), with clock uncertainty, transition, driving cell and load, 35 of 35 blocks synthesized (cells, flops, macros, area, worst slack) | 4,139,767 cells, 229,455 flops, 522 macros, 611,225 um2, -106.3 ps; table per unit in `doc/verification.rst` | `make synth` (steps `synth-elab`, `synth-blocks`, `synth-time`) |
 | Place and route of tpz_out (11,460 cells), stock OpenROAD flow to detailed route, extracted parasitics, setup and hold at the slow (WC) and fast (BC) corners with `rst_n` timed | every net routed, no router DRC violation, setup +897.2 / +1,352.1 ps and hold +70.7 / +31.5 ps at WC / BC | `make pnr` |
 | Place and route of tpz_ctl, reset margin 3 | fails: detailed route runs out of memory at 15.8 GB under a 16 GB cap; after global route, setup +3.4 ps | `make pnr` (`PNR_UNITS=tpz_ctl PNR_CORES=2 PNR_MEMORY_KB=16000000`) |
@@ -231,18 +231,25 @@ Targets not met:
   a picture written outside the make targets), and all 35 modes in the rough
   lists bring them to 0.99 to 1.06 in the copy of the model.
 - The fetch budgets of 1,296 cycles per CTU in P010 and 1,664 in 8-bit
-  planar hold only for some layouts. The maxima of the fetch row are means
-  over whole pictures of the swept sizes and strides. The period of one CTU
-  pair can be longer, and so can other layouts, because every row segment
-  that a 4 KB boundary splits costs one more burst, and in the worst case a
-  boundary falls inside every row segment of a pair. The table gives the
-  period of the second CTU pair of a 256x64 picture (depths {0,0}, one
-  candidate per list, 200-cycle latency, no stalls), as half the time from
-  the last read beat of CTU 1 to that of CTU 3, measured outside the make
-  targets. Bases are in bytes past a 4 KB boundary. The first four have
-  their bases within the swept range and strides on 64-byte multiples, and
-  the third is above the 8-bit maximum of the fetch row, though within its
-  budget.
+  planar hold only for some layouts. The P010 budget is missed on the
+  1280x128 picture with packed strides and the luma base on a 4 KB boundary,
+  at 1,324 cycles per CTU (`make test-fetch`, budget_p010, marked
+  known=fetch-budget), and in the layout sweep of the second fetch row it
+  held on 261 of the 13,230 P010 pictures. The maxima of that row are
+  means over the whole CTU pairs of pictures of the swept sizes and strides.
+  The period of one CTU pair can be longer, and so can other layouts,
+  because every row segment that a 4 KB boundary splits costs one more
+  burst, and in the worst case a boundary falls inside every row segment of
+  a pair. The table gives the period of the second CTU pair of a 256x64
+  picture (depths {0,0}, one candidate per list, 200-cycle latency, no
+  stalls), as half the time from the last read beat of CTU 1 to that of CTU
+  3, measured outside the make targets. Bases are in bytes past a 4 KB
+  boundary. The first four have their bases within the swept range and
+  strides on 64-byte multiples, and they are within the maxima of that
+  row over the sizes of an even number of CTU columns (1,444 in P010 and
+  1,702 in 8-bit planar). The three P010 rows among them are above the P010
+  budget and the third row is within the 8-bit budget. The last two, with
+  bases outside the swept range, are above those maxima.
 
   | Format | Luma base | Chroma bases | Strides | Cycles |
   |---|---|---|---|---|

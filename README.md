@@ -145,7 +145,7 @@ build.
 | Top-level tests, bit-exact with all three invariants, 200-cycle latency and 10% stalls by default | 90 passed, 0 failed, 15 known failures (the cycle budgets below) | `make test-top` |
 | tpz_rdo unit tests | 49 passed, 0 failed | `make test-rdo` |
 | tpz_rmd unit tests, with every rough split choice compared with the model and every CTU's cycles equal with `ROUGH_SPLIT` set and clear | 21 passed, 0 failed | `make test-rmd` |
-| tpz_fetch unit tests | 17 passed, 0 failed | `make test-fetch` |
+| tpz_fetch unit tests | 16 passed, 0 failed, 1 known failure (the P010 fetch budget below) | `make test-fetch` |
 | RAM wrapper tests, behavioural against macro tiling | 18 passed, 0 failed | `make test-ram` |
 | Total J against the model's exhaustive search, one-CTU pictures at QP 22 / 27 / 32 / 37, BD 10 from P010 and BD 8 from 8-bit planar, reset settings (target 3: at most 1.04) | fractal of 64 iterations 1.39 / 1.36 / 1.28 / 1.44 and 1.31 / 1.26 / 1.46 / 1.44, random flat 8x8 blocks 1.19 / 1.16 / 1.39 / 1.29 and 1.20 / 1.50 / 1.38 / 1.30, 60-degree stripes of period 8 and noise 1.00 at every QP; 16 passed, 16 known failures | `make quality` |
 | The same with `ROUGH_SPLIT` clear, the search before the rough split choice | fractal 2.18 to 2.47, blocks 1.83 to 2.96, stripes and noise 1.00 | `make quality-tool` (`tpz_quality` with `rough_split=0`) |

@@ -354,14 +354,20 @@ stripes with a period of 8 samples, for example, the children's rough cost is
 well below the CU's at every depth, while the encoder codes the CTU as one
 64x64 CU. Narrowed to its split at every depth, such a CTU would lose every
 unsplit hypothesis above 8x8. A CU is therefore narrowed to its split only
-where its parent has a 2Nx2N hypothesis, or where its children explore no
-split and the choice decides a single level. The shallowest CU with a
-hypothesis in a wider range, such as the 64x64 CU over the whole depth range,
-keeps its unsplit side. Its unsplit hypotheses run beside its children and
-cost the count little beyond them. Below it they run after the children and
-take their whole chain from the budget, and there the choice saves it. In a
-range of two adjacent depths the choice narrows the shallowest CUs both
-ways.
+where its parent has a 2Nx2N hypothesis, so that an unsplit hypothesis above
+it stays in the search, or where its children explore no split, so that the
+choice decides a single level. A CU with neither, such as the 64x64 CU over
+the whole depth range, keeps its unsplit side. Its unsplit hypotheses run
+beside its children and cost the count little beyond them. Deeper CUs run
+theirs after their children and take the whole chain from the budget, and
+there the choice saves it.
+
+The shallowest CUs of the ranges {0,1}, {1,2}, {2,3} and {2,4}, and CUs
+whose parent crosses the picture edge above children that explore no split,
+are therefore narrowed both ways. The choice then saves their unsplit search
+where the children win, at a loss on content such as the stripes above,
+whose 16x16 CUs in {2,3} and {2,4} go to their split while the encoder would
+keep many of them whole.
 
 Let ``B`` of a searched PU be the ``Jrmd`` of its first candidate, doubled
 for 64x64 and 32x32 PUs because their SATD covers half of their 8x8 blocks.

@@ -256,9 +256,9 @@ parent's ``B`` is read, the cheaper side and the difference are formed,
 ``SPLIT_MARGIN`` times the cheaper side is built from four shifted terms, and
 the CU is narrowed to the cheaper side when 16 times the difference beats
 that product. This is the rule of the specification rearranged so that only
-the cheaper side is multiplied. A CU whose parent PU was not searched has no
-parent with a 2Nx2N hypothesis, so it keeps ``NarrowNone`` whatever its costs.
-The choice goes into
+the cheaper side is multiplied. A CU goes to its split only when its parent
+PU was searched or the CU was decided by leaves, whose CUs explore no split.
+Otherwise a cheaper split leaves it at ``NarrowNone``. The choice goes into
 the CTU's half of the candidate store, and the cheaper side, the parent's
 ``T``, is registered and added into the sum of its own parent in the next
 cycle in the same way. A CU that was not searched is not decided and keeps
@@ -864,10 +864,12 @@ read port and ``narrowed_split`` agree on every CU the walk enters.
 * Every other CU with a hypothesis is admitted as without the choice and
   takes the fallback when its full search is refused.
 
-tpz_rmd narrows no CU to its split whose parent lacks a 2Nx2N hypothesis,
-which leaves out the CUs of depth ``DEPTH_MIN`` and those whose parent crosses
-the picture edge. A CU narrowed to its split therefore always lies inside a
-CU that runs beside its children.
+tpz_rmd narrows a CU to its split only where its parent has a 2Nx2N
+hypothesis or its children explore no split. A CU narrowed to its split
+therefore lies inside a CU that runs beside its children, or its children
+explore no split. The second case takes the shallowest CUs of {0,1}, {1,2},
+{2,3} and {2,4} to their split alone, and their children are then walked
+like the children of a CU without a hypothesis.
 
 For example, take a whole CTU of depth range {0,3} in which the rough split
 choice narrows the first 32x32 CU and its first 16x16 child to their split,

@@ -364,10 +364,14 @@ there the choice saves it.
 
 The shallowest CUs of the ranges {0,1}, {1,2}, {2,3} and {2,4}, and CUs
 whose parent crosses the picture edge above children that explore no split,
-are therefore narrowed both ways. The choice then saves their unsplit search
-where the children win, at a loss on content such as the stripes above,
-whose 16x16 CUs in {2,3} and {2,4} go to their split while the encoder would
-keep many of them whole.
+can therefore go to their split alone. This saves their unsplit search where
+the children win, at a loss on content such as the stripes above, whose
+16x16 CUs in {2,3} and {2,4} go to their split while the encoder would keep
+many of them whole. A CU whose parent has no 2Nx2N hypothesis is never
+narrowed to its unsplit hypothesis. The half SATD of a 32x32 PU can read well
+below its children's on content that changes from one 8x8 block to the next,
+such as random flat 8x8 blocks, whose 32x32 CUs in {1,2} would then be coded
+whole at up to twice the J.
 
 Let ``B`` of a searched PU be the ``Jrmd`` of its first candidate, doubled
 for 64x64 and 32x32 PUs because their SATD covers half of their 8x8 blocks.
@@ -385,7 +389,7 @@ hypothesis and explores its split. With ``own`` its ``B``, ``kids`` the sum of
 ``T`` over its children and ``m = SPLIT_MARGIN``, it is
 
 * narrowed to its unsplit hypothesis (it explores no split) when
-  ``16 * kids > (16 + m) * own``;
+  ``16 * kids > (16 + m) * own`` and its parent has a 2Nx2N hypothesis;
 * narrowed to its split when ``16 * own > (16 + m) * kids`` and either its
   parent has a 2Nx2N hypothesis or ``d + 1 >= min(DEPTH_MAX, 3)``, so that
   its children explore no split;
@@ -398,9 +402,8 @@ depend on the guard or on any other encoder decision. 8x8 CUs are never
 narrowed. For example, with ``m = 3`` a 32x32 CU with ``own = 900`` inside a
 64x64 CU with a 2Nx2N hypothesis keeps both sides for ``kids`` from 758 to
 1,068, is narrowed to its split below 758 and to its unsplit hypothesis above
-1,068. With ``DEPTH_MIN = 1`` the same CU is still narrowed to its unsplit
-hypothesis above 1,068, and to its split below 758 only when ``DEPTH_MAX`` is
-2.
+1,068. With ``DEPTH_MIN = 1`` the same CU keeps both sides, except that it is
+narrowed to its split below 758 when ``DEPTH_MAX`` is 2.
 
 Early RDO skip
 ~~~~~~~~~~~~~~

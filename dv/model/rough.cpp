@@ -149,8 +149,8 @@ void CtuSearch::mark_reached(int x, int y, int depth) {
 }
 
 // Rough tree cost T of a reached CU, narrowing every inside CU with both sides on the way. The value
-// returned for a CU that crosses the picture edge is never used. A CU goes to its split alone only
-// where its parent has a 2Nx2N hypothesis or its children explore no split.
+// returned for a CU that crosses the picture edge is never used. Only a CU whose parent has a 2Nx2N
+// hypothesis is narrowed, except that one whose children explore no split may go to its split.
 uint64_t CtuSearch::tree_cost(int x, int y, int depth, bool parent_2nx2n) {
   const CuShape cu = shape(x, y, depth);
   if (!cu.coded) return 0;
@@ -170,7 +170,7 @@ uint64_t CtuSearch::tree_cost(int x, int y, int depth, bool parent_2nx2n) {
 
   const Narrow choice = rough_split_choice(own, kids, cfg_.split_margin);
   const bool kids_whole = depth + 1 >= std::min(3, int(cfg_.depth_max));
-  result_.narrow[pu_index(depth, x, y)] = choice == kNarrowSplit && !parent_2nx2n && !kids_whole ? kNarrowNone : choice;
+  result_.narrow[pu_index(depth, x, y)] = parent_2nx2n || (choice == kNarrowSplit && kids_whole) ? choice : kNarrowNone;
   return std::min(own, kids);
 }
 

@@ -179,8 +179,8 @@ module tpz_rmd_narrow
       + (split_margin[3] ? ScaledW'(node_low) << 3 : '0);
   assign node_loses = {node_diff, 4'd0} > node_scaled;
 
-  // A CU goes to its split alone only where its parent's PU is searched or
-  // its children are leaves, which explore no split
+  // A CU is narrowed only where its parent's PU is searched, except that one
+  // decided by leaves, whose CUs explore no split, may also go to its split
   logic [NarrowPuW-1:0] parent_pu;
   logic parent_searched;
   logic split_allowed;
@@ -195,8 +195,8 @@ module tpz_rmd_narrow
 
   always_comb begin
     choice_wr_value = NarrowNone;
-    if (node_loses && node_unsplit) choice_wr_value = NarrowUnsplit;
-    else if (node_loses && split_allowed) choice_wr_value = NarrowSplit;
+    if (node_loses && node_unsplit && parent_searched) choice_wr_value = NarrowUnsplit;
+    else if (node_loses && !node_unsplit && split_allowed) choice_wr_value = NarrowSplit;
   end
 
   always_ff @(posedge clk) begin

@@ -1002,9 +1002,10 @@ void test_split_choice_bounds() {
 // Flat 16x16 squares of 300 and 800 in a checkerboard
 int checker_value(int, int x, int y) { return (x / 16 + y / 16) & 1 ? 800 : 300; }
 
-// T and the choice folded again from B of every PU, one CTU. A CU whose parent has no 2Nx2N hypothesis keeps
-// both sides, and each CU that its costs alone would narrow is counted by the side it is held from and by
-// its reason: the 64x64 CU, a parent across the picture edge, or a parent above DEPTH_MIN.
+// T and the choice folded again from B of every PU, one CTU. A CU goes to its split only where its parent
+// has a 2Nx2N hypothesis or its children explore no split. Every CU held back from its split is counted by
+// its reason (the 64x64 CU, a parent across the picture edge, or a parent above DEPTH_MIN), and every
+// narrowed CU that is the shallowest with a hypothesis on its path by its side.
 struct TreeFold {
   const PicConfig& cfg;
   const RoughCtu& ctu;
@@ -1012,8 +1013,8 @@ struct TreeFold {
   int held_top = 0;
   int held_edge = 0;
   int held_range = 0;
-  int held_unsplit = 0;
-  int held_split = 0;
+  int shallowest_unsplit = 0;
+  int shallowest_split = 0;
 
   uint64_t tree(int x, int y, int depth, bool parent_inside, bool parent_whole) {
     const int size = 64 >> depth;
@@ -1040,24 +1041,30 @@ struct TreeFold {
     if (!split) return own;
     if (!whole) return kids;
 
+    // Children of an inside CU are inside too
+    const int child = depth + 1;
+    const bool kids_split = child < 3 && (child < cfg.depth_min || child < cfg.depth_max);
     const uint64_t margin = 16 + uint64_t(cfg.split_margin);
     Narrow& side = narrow[pu_index(depth, x, y)];
     side = 16 * kids > margin * own ? kNarrowUnsplit : 16 * own > margin * kids ? kNarrowSplit : kNarrowNone;
-    if (side != kNarrowNone && !parent_whole) {
-      held_unsplit += side == kNarrowUnsplit;
-      held_split += side == kNarrowSplit;
+    if (side == kNarrowSplit && !parent_whole && kids_split) {
       side = kNarrowNone;
       held_top += depth == 0;
       held_edge += depth > 0 && !parent_inside;
       held_range += depth > 0 && parent_inside;
+    }
+    if (!parent_whole) {
+      shallowest_unsplit += side == kNarrowUnsplit;
+      shallowest_split += side == kNarrowSplit;
     }
     return std::min(own, kids);
   }
 };
 
 // Every depth range and three margins on content with picture edges, against the fold above. The choice
-// changes no rough list, and with ROUGH_SPLIT clear no CU is narrowed. The pictures hold CUs kept with both
-// sides for each reason and from each side, so the model must apply the parent rule where the fold does.
+// changes no rough list, and with ROUGH_SPLIT clear no CU is narrowed. The pictures hold CUs kept from their
+// split for each reason, and shallowest CUs narrowed to each side, so the model must apply the parent rule
+// where the fold does.
 void test_split_choice_fold() {
   const Tables tables = Tables::defaults();
   const SampleValue pictures[] = {pattern_values(kNoise, 5), pattern_values(kGradient, 0), checker_value};
@@ -1068,8 +1075,8 @@ void test_split_choice_fold() {
   int held_top = 0;
   int held_edge = 0;
   int held_range = 0;
-  int held_unsplit = 0;
-  int held_split = 0;
+  int shallowest_unsplit = 0;
+  int shallowest_split = 0;
   for (const SampleValue& value : pictures) {
     for (int depth_min = 0; depth_min <= 4; ++depth_min) {
       for (int depth_max = depth_min; depth_max <= 4; ++depth_max) {
@@ -1096,8 +1103,8 @@ void test_split_choice_fold() {
             held_top += fold.held_top;
             held_edge += fold.held_edge;
             held_range += fold.held_range;
-            held_unsplit += fold.held_unsplit;
-            held_split += fold.held_split;
+            shallowest_unsplit += fold.shallowest_unsplit;
+            shallowest_split += fold.shallowest_split;
             for (Narrow side : ctu.narrow) both_sides_seen[side] = true;
             for (Narrow side : plain[index].narrow) off_ok = off_ok && side == kNarrowNone;
             for (int pu = 0; pu < kNumPus; ++pu) off_ok = off_ok && plain[index].pus[pu].modes == ctu.pus[pu].modes;
@@ -1112,21 +1119,19 @@ void test_split_choice_fold() {
         "every choice occurs in the fold test");
   check(held_top > 0 && held_edge > 0 && held_range > 0,
         "the fold test keeps both sides for a 64x64 CU, a CU below the edge and one below DEPTH_MIN");
-  check(held_unsplit > 0 && held_split > 0, "the fold test holds CUs back from each side");
+  check(shallowest_unsplit > 0 && shallowest_split > 0,
+        "the fold test narrows shallowest CUs to each side");
   check(off_ok, "ROUGH_SPLIT clear narrows nothing and leaves the lists alone");
 }
 
 // Flat mid-grey at QP 27 and 10 bits: every PU's B is planar's mode cost of 25 (test_rough_flat_tie),
 // doubled to 50 at 64x64 and 32x32. An 8x8 CU folds to min(25, 4 * 25) = 25, so each 16x16 CU is narrowed
 // to its unsplit hypothesis at the reset margin of 3 (16 * 100 > 19 * 25), as is each 32x32 CU
-// (16 * 100 > 19 * 50). The 64x64 CU has no parent and keeps both sides.
+// (16 * 100 > 19 * 50) and the 64x64 CU (16 * 200 > 19 * 50), although its children explore their split.
 //
-// At the reset limits of 2600 the 64x64 CU runs beside its four 32x32 CUs, whose reserves are their own
-// fallbacks of 216 and 96. Its full search is admitted at max(1064, 864) + 4 = 1068 and 1408 + 384 = 1792
-// beats, the transform split at max(1288, 864) + 4 = 1292 and 2304 + 384 = 2688, and it records P = 1288.
-// 32x32 CU i explores no split and takes the transform split at 338 * (i + 1) + 216 * (3 - i) + 4, at most
-// 1356, and 2304 + 640 * (i + 1) + 96 * (3 - i) beats, at most 4864. The children end at 4 * 338 = 1352,
-// so the CTU ends at max(1352, 1288) + 4 = 1356 and 4864, and the 64x64 CU wins on its own.
+// The 64x64 CU then explores no split, and at the reset limits of 2600 its full search is admitted at 1064
+// and 1408 beats and its transform split at 1288 and 2304, with nothing after it in reserve. The CTU ends at
+// 1288 and 2304 with one 64x64 CU.
 void test_split_choice_flat() {
   PicConfig cfg{};
   cfg.qp = 27;
@@ -1137,17 +1142,17 @@ void test_split_choice_flat() {
     costs_ok = costs_ok && rough.pus[index].best_cost == (index < kPuIndexBase[2] ? 50u : 25u);
   }
   check(costs_ok, "B of flat PUs");
-  bool unsplit = rough.narrow[0] == kNarrowNone;
-  for (int index = 1; index < kPuIndexBase[3]; ++index) unsplit = unsplit && rough.narrow[index] == kNarrowUnsplit;
-  check(unsplit, "flat 64x64 CU keeps both sides, the CUs below it their unsplit hypotheses alone");
+  bool unsplit = true;
+  for (int index = 0; index < kPuIndexBase[3]; ++index) unsplit = unsplit && rough.narrow[index] == kNarrowUnsplit;
+  check(unsplit, "flat 64x64 CU and the CUs below it narrowed to their unsplit hypotheses");
 
   const CtuPackets& ctu = encoded.ctus[0];
   const PacketRecords records = parse_records(ctu.syn);
   const bool one_cu = records.cus.size() == 1 && records.cus[0].log2_size == 6 && ctu.paths.size() == 1 &&
-                      ctu.paths[0].full_search && ctu.paths[0].tu_split_tried && ctu.paths[0].split_explored;
-  check(one_cu && ctu.chain_count == 1356 && ctu.beat_count == 4864 && ctu.nominal_count == 2432 &&
+                      ctu.paths[0].full_search && ctu.paths[0].tu_split_tried && !ctu.paths[0].split_explored;
+  check(one_cu && ctu.chain_count == 1288 && ctu.beat_count == 2304 && ctu.nominal_count == 1288 &&
             !ctu.guard_split_reached && !ctu.guard_fallback_reached,
-        "flat CTU coded as one 64x64 CU at 1356 and 4864");
+        "flat CTU coded as one 64x64 CU at 1288 and 2304");
   check(encoded.decoded, "decode path of the flat CTU");
 }
 
@@ -1258,10 +1263,10 @@ uint64_t rough_tree(const RoughCtu& rough, int x, int y, int depth, bool nxn) {
   return std::min(rough.pus[pu_index(depth, x, y)].best_cost, kids);
 }
 
-// The checkerboard in {1,3} has no 64x64 hypothesis, so its 32x32 CUs are never narrowed, although their
-// children read far cheaper. Its 16x16 CUs are narrowed to their split. The reserves are
-// 34 and 6 for an 8x8 CU, 136 and 24 for a 16x16 CU, and 216 and 96 for a 32x32 CU, whose own fallback it
-// is. The beats never bind here.
+// The checkerboard in {1,3} has no 64x64 hypothesis and its 16x16 CUs explore their split, so its 32x32 CUs
+// keep both sides, although their children read far cheaper. Its 16x16 CUs are narrowed to their split. The
+// reserves are 34 and 6 for an 8x8 CU, 136 and 24 for a 16x16 CU, and 216 and 96 for a 32x32 CU, whose own
+// fallback it is. The beats never bind here.
 //
 // Each 32x32 CU runs beside its children and tries its full search at max(282, 4 * 136) + 4 = 548 in chain,
 // the same with the transform split (338), against a rest of 216 for each 32x32 CU after it. Its 16x16 CUs
@@ -1342,8 +1347,8 @@ void test_split_alone_at_once() {
 }
 
 // The specification's stripes, 60 degrees with a period of 8 samples and 200 around mid-grey in 10-bit luma,
-// at QP 27 and the reset settings. The children's rough cost is below the 64x64 CU's own, which has no
-// parent and so is never narrowed, and every 32x32 and 16x16 CU is narrowed to its split. The
+// at QP 27 and the reset settings. The children's rough cost is below the 64x64 CU's own, which keeps both
+// sides because its children explore their split, and every 32x32 and 16x16 CU is narrowed to its split. The
 // reserve is 64 * 34 = 2176 in chain and 64 * 6 = 384 in beats. The 64x64 CU runs beside its children and
 // is admitted at max(1064, 2176) + 4 = 2180, with the transform split at the same chain and
 // 2304 + 384 = 2688 beats, and records P = 1288. Its 32x32 and 16x16 CUs take their split alone. 8x8 CU i
@@ -1351,14 +1356,15 @@ void test_split_alone_at_once() {
 // holds up to i = 29. CUs 30 to 63 take the fallback at 2614, so the children end at
 // 30 * 48 + 34 * 34 = 2596 and the CTU at max(2596, 1288) + 4 = 2600 and 2304 + 30 * 54 + 34 * 6 = 4128.
 // The 64x64 CU then wins against its split, as the specification says.
+int stripes_value(int component, int x, int y) {
+  if (component != kLuma) return 512;
+  return int(std::lround(512 + 200 * std::sin(2 * M_PI * (x * 0.5 + y * std::sqrt(3.0) / 2) / 8)));
+}
+
 void test_split_kept_beside() {
   PicConfig cfg{};
   cfg.qp = 27;
-  const SampleValue stripes = [](int component, int x, int y) {
-    if (component != kLuma) return 512;
-    return int(std::lround(512 + 200 * std::sin(2 * M_PI * (x * 0.5 + y * std::sqrt(3.0) / 2) / 8)));
-  };
-  const Encoded encoded = encode_and_decode(cfg, {64, 64, false, true}, stripes);
+  const Encoded encoded = encode_and_decode(cfg, {64, 64, false, true}, stripes_value);
   const RoughCtu rough = rough_search_picture(cfg, Tables::defaults(), encoded.memory.expected[kLuma])[0];
   const CtuPackets& ctu = encoded.ctus[0];
   uint64_t kids = 0;
@@ -1395,8 +1401,11 @@ int checker_columns(int component, int x, int y) {
 // 1544 + 2 * 48 + 14 * 34 + 4 = 2120. CU 3, with both sides, is refused at 2120 + 548 = 2668 and takes the
 // fallback. The CTU ends at 2336 and 3 * 640 + 34 * 32 + 14 * 28 + 96 = 3496 with both flags.
 //
-// In {1,3} the last 32x32 CU has no parent with a 2Nx2N hypothesis and is never narrowed, so the columns
-// picture is walked in {0,3}. There the 64x64 CU keeps both sides, its first three 32x32 CUs and their
+// The columns picture narrows the last 32x32 CU to its unsplit side in {1,3}, although the CU has no parent
+// with a 2Nx2N hypothesis. Its walk is that of the checkerboard up to CU 3, whose reserve is the same 216
+// and 96. CU 3 explores no split and is refused at 2120 + 282 = 2402, so the CTU ends as with both sides.
+//
+// In {0,3} the 64x64 CU keeps both sides, its first three 32x32 CUs and their
 // 16x16 CUs are narrowed to their split, and the last 32x32 CU to its unsplit side. The reserves are 48 8x8
 // CUs at 34 and 6, then 216 and 96. The 64x64 CU runs beside its children at max(1288, 3 * 544 + 216) + 4 =
 // 1852 with the transform split and records P = 1288 and M = 2304. 8x8 CU i takes the transform split at
@@ -1414,7 +1423,9 @@ void test_refused_fallback() {
     uint32_t beats;
   };
   const Refused cases[] = {{"both sides", checker_value, 1, kNarrowNone, kPuIndexBase[2], 2336, 3496},
-                           {"narrowed to its unsplit side", checker_columns, 0, kNarrowUnsplit, 1, 2328, 3880}};
+                           {"narrowed to its unsplit side", checker_columns, 0, kNarrowUnsplit, 1, 2328, 3880},
+                           {"narrowed to its unsplit side in {1,3}", checker_columns, 1, kNarrowUnsplit,
+                            kPuIndexBase[2], 2336, 3496}};
   for (const Refused& refused : cases) {
     const CheckerWalk walk = checker_walk(2340, true, refused.value, refused.depth_min);
     const CtuPackets& ctu = walk.encoded.ctus[0];
@@ -1431,6 +1442,129 @@ void test_refused_fallback() {
               parse_records(ctu.syn).cus.size() == 49 && walk.encoded.decoded,
           name + ": coded by its fallback");
   }
+}
+
+// Flat 8x8 squares of 300 and 800 in a checkerboard, and horizontal stripes with a period of 8 rows
+int fine_checker_value(int, int x, int y) { return (x / 8 + y / 8) & 1 ? 800 : 300; }
+
+int rows_value(int component, int, int y) {
+  if (component != kLuma) return 512;
+  return int(std::lround(512 + 200 * std::sin(M_PI * y / 4)));
+}
+
+// Ranges of two adjacent depths, where the shallowest CUs are narrowed both ways. Flat mid-grey in {0,1}
+// narrows the 64x64 CU to its unsplit hypothesis (16 * 4 * 50 > 19 * 50), and it ends at 1288 and 2304 as
+// in test_split_choice_flat. In the fine checkerboard the 32x32 CUs explore no split and read well below
+// the 64x64 CU, so it is narrowed to its split and takes it alone. Each 32x32 CU is then admitted with the
+// transform split at 338 against a rest of 216 for each CU after it, so the CTU ends at 4 * 338 = 1352 and
+// 4 * 640 = 2560 with four 32x32 CU records.
+//
+// The specification's 32x32 CU with DEPTH_MIN = 1 and DEPTH_MAX = 2 is that of the horizontal stripes. The
+// 64x64 CU has no hypothesis and the 16x16 CUs explore no split, so each 32x32 CU is held against the sum of
+// B over its four 16x16 CUs. The first three are narrowed to their split and the last to its unsplit side.
+// Every 16x16 CU is admitted with the transform split at 128 and 192 against a rest of at most
+// 3 * 70 + 2 * 280 + 216 = 986, then the last 32x32 CU at 338 and 640, so the CTU ends at
+// 12 * 128 + 338 = 1874 and 12 * 192 + 640 = 2944.
+//
+// In {1,3} the 32x32 CUs explore a split whose children explore theirs, so they keep both sides where the
+// costs point to the split and are still narrowed where they point to the unsplit side. The columns picture
+// shows it. At both limits 2600 its walk follows test_split_choice_walk up to CU 3, which now explores no
+// split. Its full search is admitted at 2316 + 282 = 2598 and its transform split refused at
+// 2316 + 338 = 2654, so the CTU ends at 2598 and 3 * (640 + 16 * 32) + 416 = 3872 with the split flag alone.
+void test_split_choice_two_depths() {
+  struct Range {
+    const char* name;
+    SampleValue value;
+    int depth_min;
+    int depth_max;
+  };
+  const Range ranges[] = {{"flat in {0,1}", pattern_values(kFlatMid, 0), 0, 1},
+                          {"fine checkerboard in {0,1}", fine_checker_value, 0, 1},
+                          {"stripes in {1,2}", rows_value, 1, 2}};
+  std::vector<Encoded> encoded;
+  std::vector<RoughCtu> rough;
+  for (const Range& range : ranges) {
+    PicConfig cfg{};
+    cfg.qp = 27;
+    cfg.depth_min = range.depth_min;
+    cfg.depth_max = range.depth_max;
+    encoded.push_back(encode_and_decode(cfg, {64, 64, false, true}, range.value));
+    rough.push_back(rough_search_picture(cfg, Tables::defaults(), encoded.back().memory.expected[kLuma])[0]);
+    check(encoded.back().decoded, std::string("decode path, ") + range.name);
+  }
+
+  // Flat 64x64 CU narrowed to its unsplit side
+  const CtuPackets& flat = encoded[0].ctus[0];
+  const PacketRecords flat_records = parse_records(flat.syn);
+  check(rough[0].pus[0].best_cost == 50 && rough[0].narrow[0] == kNarrowUnsplit,
+        "flat in {0,1}: 64x64 CU narrowed to its unsplit hypothesis");
+  check(flat_records.cus.size() == 1 && flat_records.cus[0].log2_size == 6 && flat.paths[0].full_search &&
+            flat.paths[0].tu_split_tried && !flat.paths[0].split_explored && flat.chain_count == 1288 &&
+            flat.beat_count == 2304 && !flat.guard_split_reached && !flat.guard_fallback_reached,
+        "flat in {0,1}: one 64x64 CU at 1288 and 2304");
+
+  // Fine checkerboard 64x64 CU narrowed to its split
+  const CtuPackets& checker = encoded[1].ctus[0];
+  const PacketRecords checker_records = parse_records(checker.syn);
+  uint64_t kids = 0;
+  for (int index = 1; index < kPuIndexBase[2]; ++index) kids += rough[1].pus[index].best_cost;
+  check(16 * rough[1].pus[0].best_cost > 19 * kids && rough[1].narrow[0] == kNarrowSplit &&
+            split_alone_at(checker, 0, 0),
+        "fine checkerboard in {0,1}: 64x64 CU narrowed to its split and takes it alone");
+  bool quarters = checker_records.cus.size() == 4 && checker.paths.size() == 4;
+  for (size_t k = 0; quarters && k < 4; ++k) {
+    quarters = checker_records.cus[k].log2_size == 5 && checker.paths[k].full_search &&
+               checker.paths[k].tu_split_tried && !checker.paths[k].split_explored;
+  }
+  check(quarters && checker.chain_count == 1352 && checker.beat_count == 2560 && checker.nominal_count == 1352 &&
+            !checker.guard_split_reached && !checker.guard_fallback_reached,
+        "fine checkerboard in {0,1}: four 32x32 CUs at 1352 and 2560");
+
+  // 32x32 CUs in {1,2} both ways
+  const CtuPackets& rows = encoded[2].ctus[0];
+  const PacketRecords row_records = parse_records(rows.syn);
+  bool sides = true;
+  for (int index = 1; index < kPuIndexBase[2]; ++index) {
+    const CuPlace cu = cu_place(index);
+    uint64_t sum = 0;
+    for (int k = 0; k < 4; ++k) sum += rough[2].pus[pu_index(2, cu.x + 16 * (k & 1), cu.y + 16 * (k >> 1))].best_cost;
+    const uint64_t own = rough[2].pus[index].best_cost;
+    sides = sides && (index < 4 ? 16 * own > 19 * sum && rough[2].narrow[index] == kNarrowSplit
+                                : 16 * sum > 19 * own && rough[2].narrow[index] == kNarrowUnsplit);
+  }
+  check(sides && split_alone_at(rows, 1, 3),
+        "stripes in {1,2}: three 32x32 CUs narrowed to their split, the last to its unsplit side");
+  bool records_ok = row_records.cus.size() == 13 && rows.paths.size() == 13;
+  for (size_t k = 0; records_ok && k < 13; ++k) {
+    records_ok = row_records.cus[k].log2_size == (k < 12 ? 4 : 5) && rows.paths[k].full_search &&
+                 rows.paths[k].tu_split_tried && !rows.paths[k].split_explored;
+  }
+  check(records_ok && rows.chain_count == 1874 && rows.beat_count == 2944 && rows.nominal_count == 1874 &&
+            !rows.guard_split_reached && !rows.guard_fallback_reached,
+        "stripes in {1,2}: twelve 16x16 CUs and one 32x32 CU at 1874 and 2944");
+
+  // The same 32x32 CUs in {1,3}
+  const CheckerWalk wide = checker_walk(2600, true, checker_columns);
+  const CtuPackets& ctu = wide.encoded.ctus[0];
+  bool held = true;
+  for (int index = 1; index < kPuIndexBase[2]; ++index) {
+    const CuPlace cu = cu_place(index);
+    uint64_t sum = 0;
+    for (int k = 0; k < 4; ++k) sum += rough_tree(wide.rough, cu.x + 16 * (k & 1), cu.y + 16 * (k >> 1), 2, false);
+    const uint64_t own = wide.rough.pus[index].best_cost;
+    held = held && (index < 4 ? 16 * own > 19 * sum && wide.rough.narrow[index] == kNarrowNone
+                              : 16 * sum > 19 * own && wide.rough.narrow[index] == kNarrowUnsplit);
+  }
+  check(held && split_alone_at(ctu, kPuIndexBase[2], kPuIndexBase[2] + 11),
+        "columns in {1,3}: checkerboard CUs keep both sides, the columns CU narrowed to its unsplit side");
+  const PacketRecords wide_records = parse_records(ctu.syn);
+  check(eight_by_eight_records(ctu, 48, 48) && wide_records.cus.size() == 49 &&
+            wide_records.cus[48].log2_size == 5 && ctu.paths[48].full_search && !ctu.paths[48].tu_split_tried &&
+            !ctu.paths[48].split_explored && wide.encoded.decoded,
+        "columns in {1,3}: 48 8x8 CU records, then the columns CU by its full search");
+  check(ctu.chain_count == 2598 && ctu.beat_count == 3872 && ctu.nominal_count == 2598 && ctu.guard_split_reached &&
+            !ctu.guard_fallback_reached,
+        "columns in {1,3} at limits 2600 ends at 2598 and 3872");
 }
 
 // At the lowest GUARD_FALLBACK, 2184 with the split limit the same, 32x32 CUs 0 and 1 are admitted as in
@@ -1464,13 +1598,14 @@ void test_split_choice_floor() {
 // Coded CUs against the choice. In the coded tree, where no larger CU record encloses it, a CU narrowed to
 // its unsplit side is one CU record that explored no split, coded by its full search or its fallback, and
 // one narrowed to its split has no record and took its split alone. Only a CU narrowed to its split takes
-// its split alone, and only a CU whose parent has a 2Nx2N hypothesis is narrowed. A CU record
-// coded by its fallback needs the fallback flag. The flag can also come from a CU whose parent's unsplit
-// side won, so it leaves no record.
+// its split alone, and only where its parent has a 2Nx2N hypothesis or its children explore no split. A CU
+// record coded by its fallback needs the fallback flag. The flag can also come from a CU whose parent's
+// unsplit side won, so it leaves no record.
 struct NarrowedCounts {
   int split_alone = 0;
   int unsplit = 0;
   int both_fallback = 0;
+  int shallowest = 0;
 };
 
 bool narrowed_ctu_ok(const PicConfig& cfg, const CtuPackets& ctu, const RoughCtu& rough, NarrowedCounts& counts) {
@@ -1493,7 +1628,9 @@ bool narrowed_ctu_ok(const PicConfig& cfg, const CtuPackets& ctu, const RoughCtu
                               64 * ctu.cy + cu.y / parent_size * parent_size, cu.depth - 1)
                          .has_2nx2n;
     }
-    ok = ok && (side == kNarrowNone || parent_2nx2n) && (!split_alone || side == kNarrowSplit);
+    const bool kids_split = cu_shape(cfg, 64 * ctu.cx + cu.x, 64 * ctu.cy + cu.y, cu.depth + 1).explores_split;
+    ok = ok && (side != kNarrowSplit || parent_2nx2n || !kids_split) && (!split_alone || side == kNarrowSplit);
+    counts.shallowest += side != kNarrowNone && !parent_2nx2n;
 
     // Own record and any larger record around it
     int own = -1;
@@ -1548,7 +1685,7 @@ void test_split_choice_records() {
       }
     }
   }
-  check(ok && counts.split_alone > 0 && counts.unsplit > 0 && counts.both_fallback > 0,
+  check(ok && counts.split_alone > 0 && counts.unsplit > 0 && counts.both_fallback > 0 && counts.shallowest > 0,
         "narrowed CUs code their unsplit side or its fallback, or their split alone");
 }
 
@@ -1874,6 +2011,7 @@ int main() {
   test_split_alone_at_once();
   test_split_kept_beside();
   test_refused_fallback();
+  test_split_choice_two_depths();
   test_split_choice_floor();
   test_split_choice_records();
   test_rough_split_off();

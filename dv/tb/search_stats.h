@@ -241,8 +241,9 @@ class RoughChoice {
       visit(depth + 1, x + half * (child & 1), y + half * (child >> 1));
   }
 
-  // A CU whose parent has no 2Nx2N hypothesis, such as the 64x64 CU, one whose parent crosses the
-  // edge or one at DEPTH_MIN, keeps both sides and has no tie
+  // A CU whose parent has no 2Nx2N hypothesis (the 64x64 CU, one whose parent crosses the edge, or
+  // one at DEPTH_MIN) goes to its split only when its children explore no split. A tie counts only
+  // on a bound that can decide the choice.
   uint64_t tree_cost(int depth, int x, int y, bool parent_2nx2n) {
     const int half = 32 >> depth;
     if (depth == 3) {
@@ -260,14 +261,15 @@ class RoughChoice {
     if (!has_2nx2n(depth)) return kids;
 
     const uint64_t own = best(depth, x, y);
-    if (!config_.rough_split || !parent_2nx2n) return std::min(own, kids);
+    if (!config_.rough_split) return std::min(own, kids);
 
+    const bool split_side = parent_2nx2n || !explores(depth + 1);
     const uint64_t margin = 16 + uint64_t(config_.split_margin);
     tpz::Narrow& choice = narrow_[size_t(tpz::pu_index(depth, x, y))];
     if (16 * kids > margin * own) choice = tpz::kNarrowUnsplit;
-    if (16 * own > margin * kids) choice = tpz::kNarrowSplit;
+    if (split_side && 16 * own > margin * kids) choice = tpz::kNarrowSplit;
     tie_[size_t(tpz::pu_index(depth, x, y))] =
-        16 * kids == margin * own || 16 * own == margin * kids;
+        16 * kids == margin * own || (split_side && 16 * own == margin * kids);
     return std::min(own, kids);
   }
 

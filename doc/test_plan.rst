@@ -239,12 +239,11 @@ Test                                    What it shows
 ``rough_split_off_on_saddle``           ``ROUGH_SPLIT`` clear and then set on
                                         the same picture
 ``rough_split_edge_mandel``             200x120 pictures, whose CUs across the
-                                        edge and the CUs below them are never
-                                        narrowed
+                                        edge are never narrowed
 ``rough_split_depth04_mandel``,         the choice in the ranges {0,4}, {1,3},
 ``13``, ``rough_split_depth24_saddle``  {2,4} and {1,4}, at every size and to
-                                        every side they allow, and none in
-                                        {2,4}
+                                        every side they allow, and 32x32 CUs
+                                        that keep their split side
 ``rough_split_one_ctu``                 one CTU narrowed mostly to the unsplit
                                         CU and one where CUs narrowed to the
                                         split take their split alone, also in
@@ -390,18 +389,27 @@ decisions, because the cases sit in CUs that keep both sides:
 the {1,2} window of ``chroma_later_winner_every_size``. Those pictures clear
 ``ROUGH_SPLIT``, so the tests still reach the paths they were chosen for, and
 the case notes in ``dv/tests/cases`` give their counts with it set. Every other
-test keeps its expectations with the choice on. Since the choice leaves every
-CU whose parent has no 2Nx2N hypothesis with both sides, the four of them in
-{1,2} and {2,4} reach their floors with the choice set as well, while
-``loop_handover_whole_range_saddle`` and ``chroma_edges_p010_bd10_qp22`` in
-{0,4} still fall short.
+test keeps its expectations with the choice on. With the choice set in those
+pictures, ``--model-only`` runs show that only ``unsplit_wins_depth12`` still
+reaches its floors (49 unsplit wins against 40). The others fall short:
+
+==========================================  =========================  =====  =====
+Test                                        Counter                    Count  Floor
+==========================================  =========================  =====  =====
+``loop_handover_depth24_mandel``            ``unsplit_won``               19     20
+``loop_handover_whole_range_saddle``        ``unsplit_won``               42     50
+``chroma_later_winner_every_size``          ``later_chroma32``             0      2
+``chroma_edges_p010_bd10_qp22``             ``nxn_chroma_dm_right``        1      4
+``chroma_edges_planar8_bd8_qp32``           ``nxn_chroma_dm_right``        0      1
+==========================================  =========================  =====  =====
 
 Whenever ``--expect-min`` is given, the harness works out the choice of every
 CU of depth 0 to 2 again from the model's rough search. It checks ``B`` of
 every PU it uses against the ``Jrmd`` of the PU's first candidate, folds the
-rough tree costs with the picture's own depth range, edges and margin, leaves
-every CU whose parent has no 2Nx2N hypothesis with both sides, and fails the
-test when the model's choice of any CU differs. A CU that takes its split
+rough tree costs with the picture's own depth range, edges and margin,
+narrows a CU whose parent has no 2Nx2N hypothesis to its split only where its
+children explore no split, and fails the test when the model's choice of any
+CU differs. A CU that takes its split
 alone leaves no CU record of its own, so the model also returns the CUs of
 depth 0 to 2 that took it. The harness fails a test where a CU not narrowed to
 its split takes its split alone, where the model splits a CU narrowed to its
@@ -424,25 +432,33 @@ Counter                   CUs counted
 ``narrow64`` to           64x64, 32x32 and 16x16 CUs narrowed to either side
 ``narrow16``
 ``edge_cus``              CUs across the right or bottom picture edge
-``margin_ties``           CUs with both sides whose parent has a 2Nx2N
-                          hypothesis and whose rough costs meet a bound of the
-                          margin exactly
+``margin_ties``           CUs with both sides whose rough costs meet exactly a
+                          bound of the margin that can decide their choice
+``split_held``            CUs with both sides whose rough costs point to the
+                          split, kept because their parent has no 2Nx2N
+                          hypothesis and their children explore their split
 ========================  =====================================================
 
 The ``rough_split_`` tests hold these counts, and the block must match the
-model bit for bit on them. The 64x64 CU has no parent, so it is never narrowed
-and ``narrow64`` stays 0, and neither is any CU whose parent lies above
-``DEPTH_MIN`` or crosses the picture edge. A CU of depth ``d`` can be narrowed
-only when ``DEPTH_MIN < d < DEPTH_MAX`` and ``d <= 2``, which leaves the
-ranges {0,2}, {0,3}, {0,4}, {1,3} and {1,4}, with the 16x16 CUs alone in the
-last two. At the picture edge only the CUs below an inside 32x32 CU can be
-narrowed. A range of two adjacent depths and {2,4} narrow nothing, and their
-pictures check that every CU keeps both sides.
+model bit for bit on them. A CU of depth ``d`` can be narrowed when
+``DEPTH_MIN <= d < DEPTH_MAX`` and ``d <= 2``, to its unsplit CU wherever the
+rough costs say so. It goes to its split only where its parent has a 2Nx2N
+hypothesis or its children explore no split. The shallowest CU with a
+hypothesis, such as the 64x64 CU, one at ``DEPTH_MIN`` or one whose parent
+crosses the picture edge, therefore goes to its split only when
+``d + 1 >= min(DEPTH_MAX, 3)``, as in a range of two adjacent depths or for
+the 16x16 CUs of {2,4}. Elsewhere it keeps its split side, and ``split_held``
+counts it. For example, over the whole
+range the mid-grey CTU of ``rough_split_depth04_mandel`` narrows its 64x64 CU
+to the unsplit CU and codes one 64x64 CU, while the 32x32 CUs of {1,3} in
+``rough_split_depth13_mandel`` keep their split side 75 times.
 
-A CU exactly on a bound of the margin is rare. A tie of a CU whose parent has
-no 2Nx2N hypothesis decides nothing, so it is not counted. At the reset margin
-of 3 a 200x120 window of the 10-bit fractal at QP 21 and the 256x128 saddle at
-QP 32 in {1,4} have one each, so three of the tests hold ``margin_ties`` at 1.
+A CU exactly on a bound of the margin is rare. A tie on the split bound of a
+CU that cannot go to its split decides nothing, so it is not counted. At the
+reset margin of 3 a 200x120 window of the 10-bit fractal at QP 21 has one, so
+``rough_split_edge_mandel`` and ``rough_split_back_to_back`` hold
+``margin_ties`` at 1, and ``rough_split_depth24_saddle`` holds it at 2 with one
+tie in each of its last three pictures.
 
 The counts of each test are in ``dv/tests/cases/speculation_stripes.txt``,
 ``dv/tests/cases/search_paths.txt``,

@@ -51,6 +51,7 @@ struct SearchStats {
   int narrowed[3] = {};
   int edge_cus = 0;
   int margin_ties = 0;
+  int split_held = 0;
 
   // CTUs counted and those that reached a guard level
   int ctus = 0;
@@ -96,6 +97,7 @@ struct SearchStats {
             {"narrow16", narrowed[2]},
             {"edge_cus", edge_cus},
             {"margin_ties", margin_ties},
+            {"split_held", split_held},
             {"guarded_ctus", guarded_ctus}};
   }
 
@@ -129,6 +131,7 @@ struct SearchStats {
     for (int depth = 0; depth < 3; ++depth) narrowed[depth] += other.narrowed[depth];
     edge_cus += other.edge_cus;
     margin_ties += other.margin_ties;
+    split_held += other.split_held;
     ctus += other.ctus;
     guarded_ctus += other.guarded_ctus;
     chroma_cases.insert(chroma_cases.end(), other.chroma_cases.begin(), other.chroma_cases.end());
@@ -146,14 +149,15 @@ struct SearchStats {
                   "NxN derived chroma off the 2Nx2N list %d, at the right edge %d, at the bottom "
                   "edge %d, narrowed to the split %d, to the unsplit CU %d, both kept %d, "
                   "fallbacks of those %d, narrowed at 64x64/32x32/16x16 %d/%d/%d, CUs across the edge %d, "
-                  "costs on a margin bound %d",
+                  "costs on a margin bound %d, kept from the split %d",
                   ctus, guarded_ctus, nxn_cus, nxn_pu_rank[0], nxn_pu_rank[1], nxn_switches,
                   nxn_mixed_cus, nxn_lost, split8_trials, split8_won, split8_other_rank,
                   other_rank[0], other_rank[1], other_rank[2], other_rank[3], chroma34,
                   unsplit_won, nxn_under_parent, mixed_ctus, later_chroma[0], later_chroma[1],
                   later_chroma[2], later_chroma[3], later_chroma_right, later_chroma_bottom,
                   nxn_chroma_dm, nxn_chroma_dm_right, nxn_chroma_dm_bottom, narrow_split,
-                  narrow_unsplit, narrow_both, narrow_fallback, narrowed[0], narrowed[1], narrowed[2], edge_cus, margin_ties);
+                  narrow_unsplit, narrow_both, narrow_fallback, narrowed[0], narrowed[1], narrowed[2], edge_cus, margin_ties,
+                  split_held);
     return line;
   }
 };
@@ -202,6 +206,7 @@ class RoughChoice {
 
   tpz::Narrow narrow(int index) const { return narrow_[size_t(index)]; }
   bool tie(int index) const { return tie_[size_t(index)]; }
+  bool held(int index) const { return held_[size_t(index)]; }
 
   bool inside(int depth, int x, int y) const {
     const int size = 64 >> depth;
@@ -268,6 +273,7 @@ class RoughChoice {
     tpz::Narrow& choice = narrow_[size_t(tpz::pu_index(depth, x, y))];
     if (16 * kids > margin * own) choice = tpz::kNarrowUnsplit;
     if (split_side && 16 * own > margin * kids) choice = tpz::kNarrowSplit;
+    held_[size_t(tpz::pu_index(depth, x, y))] = !split_side && 16 * own > margin * kids;
     tie_[size_t(tpz::pu_index(depth, x, y))] =
         16 * kids == margin * own || (split_side && 16 * own == margin * kids);
     return std::min(own, kids);
@@ -278,6 +284,7 @@ class RoughChoice {
   int x0_, y0_;
   std::array<tpz::Narrow, 21> narrow_;
   std::array<bool, 21> tie_{};
+  std::array<bool, 21> held_{};
 };
 
 // The model's choice must equal the one worked out here. The CUs of the coded tree, those that hold
@@ -339,6 +346,7 @@ inline void count_rough_choice(SearchStats& stats, const SyntaxView& view,
         ++stats.narrow_both;
         stats.narrow_fallback += fallback;
         stats.margin_ties += choice.tie(index);
+        stats.split_held += choice.held(index);
         continue;
       }
       ++stats.narrowed[depth];

@@ -539,3 +539,67 @@ Review of the rough split rework
      - minor
      - the example says "well below"
      - none needed
+
+Review of the narrowing of the shallowest CUs
+---------------------------------------------
+
+With the parent rule on both sides, every range of two adjacent depths ran as
+with ``ROUGH_SPLIT`` clear, and the fractal test picture went back to the
+periods of the build before the choice. The choice now lets a CU whose
+children explore no split go to its split alone. Rows 50 to 54 come from the
+review of that change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 50
+     - On the 64x64 stripes of row 41 in {2,3} and {2,4}, the 16x16 CUs go
+       to their split alone where the encoder keeps many of them whole. At
+       QP 22 to 37 the total J rises from 1.50 to 1.75 times the exhaustive
+       search's to 1.64 to 2.02 in {2,3}, and to 1.80 to 2.25 in {2,4}
+     - serious
+     - kept, and stated in the specification: in these ranges the narrowing
+       to the split is what saves the unsplit search that the hardware runs
+       after the children, and over the whole range, where target 3 is
+       measured, the stripes keep their 64x64 hypothesis
+     - ``tpz_quality`` with ``depth=2-3`` and ``depth=2-4`` (figures in the
+       README), ``make quality`` (``quality_stripes60_*``)
+   * - 51
+     - A first form also narrowed a CU whose parent has no 2Nx2N hypothesis
+       to its unsplit side. The 32x32 CUs of the random flat 8x8 blocks in
+       {1,2} were then coded whole, and J rose from 1.30 to 1.64 times the
+       exhaustive search's to 1.83 to 2.92
+     - serious
+     - the unsplit side keeps the parent rule
+     - ``tpz_quality`` with ``depth=1-2``, the model self-tests of the
+       shallowest CU kept with both sides
+   * - 52
+     - The model self-tests and the harness's own choice still applied the
+       parent rule to both sides, so ``make test-model`` and every
+       ``--expect-min`` test with a narrowed shallowest CU failed
+     - serious
+     - both follow the new rule, worked again by hand from the
+       specification, with a counter (``split_held``) for CUs that keep both
+       sides because their children explore their split
+     - ``make test-model``, ``rough_split_*``
+   * - 53
+     - The specification said that the shallowest CU of a wider range keeps
+       its unsplit side, which fails in {2,4} and under a parent that
+       crosses the picture edge, and that two adjacent depths narrow the
+       shallowest CUs, which fails in {3,4}
+     - minor
+     - the text states the case by its condition and names the ranges
+     - none needed
+   * - 54
+     - The microarchitecture, the verification and test plans and the README
+       still described the parent rule on both sides and the two-depth
+       periods of the earlier rule
+     - minor
+     - updated with the figures of this build
+     - ``cycles_guard_mandel_*``, ``cycles_period_mandel_*``

@@ -5,7 +5,8 @@ The architecture was reviewed before design work by reviewers who had only the
 requirements and the plan, a second reading of the plan added five cases, the
 review of the first landed lanes five more, the review of the first
 full-search build eleven, the review of the rough split choice nine, and the
-review of its rework nine.
+review of its rework nine, and the review of the narrowing of the shallowest
+CUs five.
 Each row gives the failing case, its severity, the fix now in the
 specification or the reason for none, and the test or run that covers it.
 "Planned" names a test in the test plan that the current build cannot run yet,
@@ -467,9 +468,10 @@ Review of the rough split rework
        8x8 and four 16x16 CUs, J 2.05 times the exhaustive search's at QP 27
        and BD 8, where the encoder codes one 64x64 CU
      - serious
-     - a CU whose parent has no 2Nx2N hypothesis is never narrowed to its
-       split, so the shallowest CUs keep their unsplit hypotheses, which run
-       beside their children
+     - a CU whose parent has no 2Nx2N hypothesis is narrowed to its split
+       only where its children explore no split, so the 64x64 CU over the
+       whole range keeps its unsplit hypothesis, which runs beside its
+       children (row 50 gives the cost in two-depth ranges)
      - ``make quality`` (``quality_stripes60_*``), the model self-tests on
        the same stripes
    * - 42
@@ -498,8 +500,8 @@ Review of the rough split rework
        from 2,590 to 2,600 and the CTU period to 8,457 mean and 9,878 worst,
        above the 8,362 and 9,061 before the rough split choice
      - serious
-     - a refused CU always takes the fallback, so in a two-depth range only
-       the narrowing to the unsplit side is left
+     - a refused CU always takes the fallback, and a CU goes to its split
+       alone only by its rough costs (rows 50 and 51)
      - ``cycles_guard_mandel_depth23`` and the other ``cycles_guard_*``
        periods against the figures before the choice
    * - 45

@@ -115,7 +115,7 @@ module tpz_tree_chroma
 
   assign cu_8x8 = cu_log2 == 3'd3;
   assign idle   = state == StIdle;
-  assign done   = state == StEnd;
+  assign done   = state == StEnd || state == StEdges && edge_cr && edge_ready;
 
   // Modes of the up-front runs
   // Planar, vertical, horizontal, DC and 34, then the 2Nx2N candidates and the
@@ -253,14 +253,17 @@ module tpz_tree_chroma
   end
 
   // Entries of the winner's five legal modes. They are registered, so the
-  // comparison takes its first entry two cycles after the start.
+  // comparison takes its first entry in the cycle after the start.
   logic [4:0][EntryW-1:0] legal_entry;
   logic pick_settled;
+  mode_t pick_mode;
+
+  assign pick_mode = state == StIdle ? luma_mode : win_mode;
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < 5; i++) begin
       mode_t m;
-      m = chroma_mode(3'(i), win_mode);
+      m = chroma_mode(3'(i), pick_mode);
       legal_entry[i] <= '0;
       for (int p = 0; p < Entries; p++) begin
         if (tab_valid[p] && tab_mode[p] == m) legal_entry[i] <= EntryW'(p);
@@ -459,7 +462,7 @@ module tpz_tree_chroma
       issue_index <= '0;
       pick_settled <= 1'b0;
     end else begin
-      pick_settled <= state == StPick && live;
+      pick_settled <= (state == StPick || state == StIdle && start && cu_8x8) && live;
       if (take && group_req) issue_index <= issue_index + 4'd1;
       case (state)
         StIdle: begin
@@ -489,7 +492,7 @@ module tpz_tree_chroma
         StEdges: begin
           if (edge_ready) begin
             edge_cr <= 1'b1;
-            if (edge_cr) state <= StEnd;
+            if (edge_cr) state <= StIdle;
           end
         end
         StGroup: begin

@@ -97,7 +97,6 @@ module tpz_tree_eval
     StPuRun,
     StPuDone,
     StHypCmp,
-    StResult,
     StHold,
     StFin
   } state_e;
@@ -452,8 +451,8 @@ module tpz_tree_eval
   // the NxN one from the mode of PU 0
   assign nxn_chroma_go = do_nxn && (state == StLumaRun || state == StPuRun || state == StPuDone)
       && pu0_done && !nxn_chroma_started && chroma_idle && !chroma_go;
-  assign chroma_2n_go = cu_8x8 && do_2n && luma_2n_done && !chroma_2n_started && chroma_idle
-      && !chroma_go && !nxn_chroma_go;
+  assign chroma_2n_go = cu_8x8 && do_2n && (luma_2n_done || state == StLumaRun && luma_finish)
+      && !chroma_2n_started && chroma_idle && !chroma_go && !nxn_chroma_go;
 
   // Large blocks are left out because their chroma would hold up the luma
   // candidates in the lanes when it has to run again.
@@ -541,11 +540,13 @@ module tpz_tree_eval
           if (chroma_done && !chroma_2n_redo) begin
             hyp_2n.distortion <= hyp_2n.distortion + chroma_best_dist;
             hyp_2n.rate <= hyp_2n.rate + chroma_best_rate;
-            state <= StResult;
+            eval_done <= 1'b1;
+            state <= StHold;
           end else if (chroma_2n_done) begin
             hyp_2n.distortion <= hyp_2n.distortion + chroma_2n_dist;
             hyp_2n.rate <= hyp_2n.rate + chroma_2n_rate;
-            state <= StResult;
+            eval_done <= 1'b1;
+            state <= StHold;
           end
         end
 
@@ -560,22 +561,23 @@ module tpz_tree_eval
             hyp_nxn.rate <= hyp_nxn.rate + nxn_chroma_rate + CostSumW'(cost[CostPartNxN]);
             hyp_2n.distortion <= hyp_2n.distortion + chroma_2n_dist;
             hyp_2n.rate <= hyp_2n.rate + chroma_2n_rate;
-            state <= do_2n ? StHypCmp : StResult;
+            eval_done <= !do_2n;
+            state <= do_2n ? StHypCmp : StHold;
           end
         end
 
         StHypCmp: begin
-          if (cmp_done) state <= StResult;
+          if (cmp_done) begin
+            eval_done <= 1'b1;
+            state <= StHold;
+          end
         end
-        StResult: begin
-          eval_done <= 1'b1;
-          state <= StHold;
-        end
+        // The next CU may start in the cycle the finalize does
         StHold: begin
-          if (fin_start) begin
-            state <= StFin;
-          end else if (start) begin
+          if (start) begin
             state <= has_2n ? StLumaSetup : StPuStart;
+          end else if (fin_start) begin
+            state <= StFin;
           end
         end
 
@@ -620,15 +622,17 @@ module tpz_tree_eval
           chroma_nxn <= 1'b1;
         end
       end
+      // The winner's mode is read from the luma unit, because the pick may
+      // start in the cycle the luma finishes
       if (chroma_2n_go) begin
         chroma_2n_started <= 1'b1;
-        if (do_nxn && nxn_chroma_done && pu0_mode == hyp_2n.mode[0]) begin
+        if (do_nxn && nxn_chroma_done && pu0_mode == luma_cand[luma_win]) begin
           hyp_2n.chroma  <= hyp_nxn.chroma;
           chroma_2n_dist <= nxn_chroma_dist;
           chroma_2n_rate <= nxn_chroma_rate;
           chroma_2n_done <= 1'b1;
         end else begin
-          chroma_luma <= hyp_2n.mode[0];
+          chroma_luma <= luma_cand[luma_win];
           chroma_split <= '0;
           chroma_go <= 1'b1;
           chroma_nxn <= 1'b0;
@@ -663,13 +667,10 @@ module tpz_tree_eval
   assign nxn_start = do_nxn && (state == StLumaSetup || state == StPuStart);
   assign cmp_start = state == StPuDone && nxn_chroma_done && chroma_2n_done && do_2n;
 
+  // Both hypotheses and the comparison hold still until the next CU starts
+  assign final_hyp = (do_nxn && (!do_2n || best_index == 3'd1)) ? hyp_nxn : hyp_2n;
   assign hyp_dist  = final_hyp.distortion;
   assign hyp_rate  = final_hyp.rate;
-
-  always_ff @(posedge clk) begin
-    if (state == StResult)
-      final_hyp <= (do_nxn && (!do_2n || best_index == 3'd1)) ? hyp_nxn : hyp_2n;
-  end
 
   // A CU apart from the kept one may start before the kept CU's commits are
   // queued, because the commit check of the lanes compares scratch words by
@@ -679,7 +680,8 @@ module tpz_tree_eval
       '{comp: CompY, x4: cu_x4, y4: cu_y4, log2: cu_log2},
       '{comp: CompY, x4: cx4, y4: cy4, log2: clog2}
   ) || final_hyp.blk_loop != '0;
-  assign ready = state == StIdle || state == StHold || state == StFin && !fin_overlap;
+  assign ready = state == StIdle || state == StHold && !(fin_start && fin_overlap)
+      || state == StFin && !fin_overlap;
 
   // Finalize of the kept CU, which also carries the split copy of the luma
   tpz_tree_fin u_fin (

@@ -191,16 +191,18 @@ module tpz_tree_fin
     end
   end
 
-  assign fill_valid = state == StWork && copy_step == 2'd0;
-  assign fill_x4    = cu_x4;
-  assign fill_y4    = cu_y4;
-  assign fill_log2  = cu_log2;
+  // The mode map is filled in the start cycle, so that a CU started beside
+  // this finalize reads its most probable modes from the filled map
+  assign fill_valid = state == StIdle && start;
+  assign fill_x4    = cu_x4_in;
+  assign fill_y4    = cu_y4_in;
+  assign fill_log2  = cu_log2_in;
+  assign fill_mode  = hyp_in.mode;
 
   // Components whose copy is still to come, for the next CU's requests
   always_comb begin
     for (int c = 0; c < 3; c++) copy_pending[c] = state == StWork && copy_step <= 2'(c);
   end
-  assign fill_mode = hyp.mode;
 
   // Commits: luma blocks or PUs from their slots, then Cb and Cr
   always_comb begin

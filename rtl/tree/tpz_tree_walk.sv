@@ -154,7 +154,7 @@ module tpz_tree_walk
   assign fin_open = fin_open_q || rec_keep;
   assign fin_start = fin_next || rec_keep;
   assign dl_now = fin_done ? fin_dl_next : dl_ptr;
-  assign eval_start = eval_pending && eval_ready && !rec_valid;
+  assign eval_start = eval_pending && eval_ready && (!rec_valid || rec_keep);
 
   // A CU whose hypotheses were decided while its finalize had to wait
   assign rec_keep = rec_valid && (eval_done || rec_decided) && !fin_open_q;
@@ -497,8 +497,8 @@ module tpz_tree_walk
         rec_coded <= cur.coded;
         rec_pend_count <= cur.pend_count;
         rec_pend_bits <= cur.pend_bits;
-        rec_dl_start <= fin_done && dl_stale[depth] ? fin_dl_next : cur.dl_start;
-        rec_dl_stale <= dl_stale[depth] && !fin_done;
+        rec_dl_start <= fin_done && dl_stale[depth] && !rec_valid ? fin_dl_next : cur.dl_start;
+        rec_dl_stale <= dl_stale[depth] && !(fin_done && !rec_valid);
         pend_count <= '0;
         pend_bits <= '0;
       end

@@ -776,8 +776,10 @@ count of the next CU are done while the current one is still evaluated. The
 record adds the CU's distortion and rate to its parent when the evaluation
 reports them, and starts the finalize in that same cycle unless another
 finalize is still writing its list. The next CU is handed to the evaluation
-once the record is empty, and a parent's post-order step waits for it too,
-because the parent needs the sums of all its children.
+once the record is empty or in the cycle the record's CU starts its
+finalize, and then takes the record's place. A parent's post-order step
+waits until the record is empty, because the parent needs the sums of all
+its children.
 
 CTU start and end
 ~~~~~~~~~~~~~~~~~
@@ -1094,15 +1096,19 @@ Finalize
 
 When a CU is kept, ``tpz_tree_fin`` latches the winner and the CU, copies the
 winner's edges into the final map and its modes into the mode map, queues its
-commits beside the copies and writes its decision list entries. The copies go
-out in its first three cycles, luma, Cb and Cr, and the mode map is filled in
-the first.
+commits beside the copies and writes its decision list entries. The mode map
+is filled in the start cycle, straight from the evaluation's hypothesis, and
+the copies go out in the three cycles after it, luma, Cb and Cr.
 
-The evaluation may take the next CU in the cycle of the fill, because it reads
-the CU's most probable modes one cycle later, from the filled map. A request
-of the next CU waits while the copy of its own component is still to come. It
-then reads the kept CU's units from the final map like any other decided unit,
-and never meets the copy on the banks' port. The commits and the list go on
+The evaluation reports the hypothesis in the cycle after its chroma pick or
+its comparison of the two hypotheses is done, and the walk may start the
+finalize and hand over the next CU in that same cycle. The next CU reads its
+most probable modes one cycle later, from the filled map, and its first luma
+request goes out one cycle after that, once the luma copy has been
+presented. A request of the next CU waits while the copy of its own
+component is still to come. It then reads the kept CU's units from the final
+map like any other decided unit, and never meets the copy on the banks'
+port. The commits and the list go on
 behind it. This holds only while the next CU lies apart from the kept one. The
 lanes hold back a job only while a queued commit reads its scratch words,
 compared by position, or its loop slot. So the next CU waits until the commits
@@ -1248,13 +1254,14 @@ the first job of the CU offered on a lane port. A fallback CU decides nothing,
 so the CU after it is bound like any dependent job, and ``a_cu_gap`` checks a
 gap of at most 2 cycles there. The assertion is switched off in the bind file,
 because the next CU still enters the evaluation only after the decision of the
-one before it. On a fallback CU the last result is summed, the luma and then
-the evaluation report the hypothesis, the record starts the finalize, the next
-CU starts after the fill and its luma request goes to the lane port 2 cycles
-later. Over the 264 CUs that follow a fallback CU in
-``cycles_guard_noise_depth34`` that takes 23 cycles on average and at most 33
-(``make test-top``). The checker prints the gap and the mean cycles from one
-CU start to the next at the end of each run.
+one before it. On a fallback CU the last result is summed, the luma reports
+its winner, and for an 8x8 CU the chroma pick starts in that cycle. The
+evaluation reports the hypothesis one cycle after the pick, the record starts
+the finalize and the next CU starts in that cycle, and its luma request goes
+to the lane port 4 cycles later. Over the 264 CUs that follow a fallback CU
+in ``cycles_guard_noise_depth34`` that takes 18 cycles on average and at most
+28 (``make test-top``). The checker prints the gap and the mean cycles from
+one CU start to the next at the end of each run.
 
 To meet the bound, the next CU's first request must reach the pool before the
 result it waits for, which takes an evaluation that holds a second CU, with

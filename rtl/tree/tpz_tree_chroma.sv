@@ -86,8 +86,7 @@ module tpz_tree_chroma
     StWait,
     StCmp,
     StPick,
-    StEdges,
-    StEnd
+    StEdges
   } state_e;
 
   function automatic mode_t chroma_mode(input logic [2:0] index, input mode_t luma);
@@ -115,7 +114,6 @@ module tpz_tree_chroma
 
   assign cu_8x8 = cu_log2 == 3'd3;
   assign idle   = state == StIdle;
-  assign done   = state == StEnd || state == StEdges && edge_cr && edge_ready;
 
   // Modes of the up-front runs
   // Planar, vertical, horizontal, DC and 34, then the 2Nx2N candidates and the
@@ -317,6 +315,8 @@ module tpz_tree_chroma
   logic [3:0][1:0] group_slot;
   logic [2:0] group_size;
   logic best_valid;
+  logic [1:0] kept_slot;
+  logic [2:0] kept_cand;
   logic [3:0] block;
   logic [3:0] issue_index;
   logic [3:0] jobs;
@@ -325,7 +325,7 @@ module tpz_tree_chroma
   assign jobs = {group_size, 1'b0};
 
   always_comb begin
-    for (int s = 0; s < ScratchSlots; s++) free[s] = !(best_valid && best_slot == 2'(s));
+    for (int s = 0; s < ScratchSlots; s++) free[s] = !(best_valid && kept_slot == 2'(s));
   end
 
   assign clear = state == StGroup ? free : '0;
@@ -400,8 +400,8 @@ module tpz_tree_chroma
       entry_dist  = tab_dist[feed_entry];
       entry_rate  = tab_rate[feed_entry] + idx_cost(feed_index, dm_cost, other_cost);
     end else if (best_valid && feed == 3'd0) begin
-      entry_dist = acc_dist[best_slot];
-      entry_rate = acc_rate[best_slot] + idx_cost(best_cand, dm_cost, other_cost);
+      entry_dist = acc_dist[kept_slot];
+      entry_rate = acc_rate[kept_slot] + idx_cost(kept_cand, dm_cost, other_cost);
     end else begin
       entry_ready = acc_pending[group_slot[member]] == '0;
       entry_dist = acc_dist[group_slot[member]];
@@ -423,7 +423,15 @@ module tpz_tree_chroma
       .done       (cmp_done)
   );
 
-  // Winner
+  // Winner. The last group's comparison reports it in its done cycle.
+  logic group_win;
+  logic [1:0] win_member;
+
+  assign win_member = best_valid ? 2'(best_index - 3'd1) : best_index[1:0];
+  assign group_win  = state == StCmp && cmp_done && (!best_valid || best_index != 3'd0);
+  assign best_slot  = group_win ? group_slot[win_member] : kept_slot;
+  assign best_cand  = group_win ? group_cand[win_member] : kept_cand;
+
   always_comb begin
     if (table_pick) begin
       best_dist = tab_dist[pick_entry];
@@ -448,6 +456,11 @@ module tpz_tree_chroma
   assign edge_lane  = edge_cr;
   assign edge_slot  = tab_slot[pick_entry];
   assign edge_comp  = edge_cr ? CompCr : CompCb;
+
+  // Done with the second edge write of a pick, or with the last group's
+  // comparison
+  assign done = state == StEdges && edge_cr && edge_ready
+      || state == StCmp && cmp_done && next_cand > 3'd4;
 
   // The group's chroma accumulators are its own, so no pending job means the
   // group's blocks are all back
@@ -483,8 +496,8 @@ module tpz_tree_chroma
         StPick: begin
           if (cmp_done) begin
             pick_entry <= legal_entry[fallback?3'd4 : best_index];
-            best_cand <= fallback ? 3'd4 : best_index;
-            best_slot <= win_map;
+            kept_cand <= fallback ? 3'd4 : best_index;
+            kept_slot <= win_map;
             edge_cr <= 1'b0;
             state <= StEdges;
           end
@@ -526,17 +539,14 @@ module tpz_tree_chroma
         end
         StCmp: begin
           if (cmp_done) begin
-            if (!best_valid || best_index != 3'd0) begin
-              logic [1:0] member;
-              member = best_valid ? 2'(best_index - 3'd1) : best_index[1:0];
-              best_slot <= group_slot[member];
-              best_cand <= group_cand[member];
+            if (group_win) begin
+              kept_slot <= group_slot[win_member];
+              kept_cand <= group_cand[win_member];
             end
             best_valid <= 1'b1;
-            state <= next_cand > 3'd4 ? StEnd : StGroup;
+            state <= next_cand > 3'd4 ? StIdle : StGroup;
           end
         end
-        StEnd:   state <= StIdle;
         default: state <= StIdle;
       endcase
     end

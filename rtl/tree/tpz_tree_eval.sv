@@ -4,8 +4,8 @@
 // its chroma mode once its own luma is decided. A larger CU starts its chroma
 // with the luma where the blocks do not depend on the luma split. When the walk
 // keeps the CU, tpz_tree_fin commits the winner and writes its list, and the
-// next CU may start as soon as the mode map is filled, while the copies,
-// commits and list of the kept CU go on.
+// next CU may start in the cycle the finalize starts and fills the mode map,
+// while the copies, commits and list of the kept CU go on.
 module tpz_tree_eval
   import tpz_pkg::*;
   import tpz_tree_pkg::*;

@@ -59,7 +59,6 @@ module tpz_tree_luma
     StIssue,
     StWait,
     StSplitCmp,
-    StBlockEnd,
     StCmp
   } state_e;
 
@@ -265,6 +264,13 @@ module tpz_tree_luma
 
   assign single = count == 2'd1 && !split_on;
 
+  // A block ends with its results back, or with its split comparison
+  logic block_done;
+  logic split_won;
+
+  assign block_done = state == StWait && block_back && !split_on || state == StSplitCmp && cmp_done;
+  assign split_won = state == StSplitCmp && best_index == 3'd1;
+
   // Sequence
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -301,38 +307,14 @@ module tpz_tree_luma
           if (!cands_left && !trial_left) state <= StWait;
         end
         StWait: begin
-          if (block_back) state <= split_on ? StSplitCmp : StBlockEnd;
+          if (block_back && split_on) state <= StSplitCmp;
         end
         StSplitCmp: begin
-          if (cmp_done) begin
-            // An 8x8 CU has one block, and its split shows in all four bits,
-            // one for each 4x4 word committed from the loop store
-            if (best_index == 3'd1) begin
-              if (trial_loop) split <= '1;
-              else split[block] <= 1'b1;
-            end
-            state <= StBlockEnd;
-          end
-        end
-        StBlockEnd: begin
-          if (split_on && split[block]) begin
-            sum0_dist <= sum0_dist + acc_dist[TrialSlot];
-            sum0_rate <= sum0_rate + acc_rate[TrialSlot] + flag_split;
-          end else begin
-            sum0_dist <= sum0_dist + acc_dist[0];
-            sum0_rate <= sum0_rate + acc_rate[0] + flag_unsplit;
-          end
-          if (last_block && single) begin
-            win <= '0;
-            win_dist <= sum0_dist + acc_dist[0];
-            win_rate <= sum0_rate + acc_rate[0] + flag_unsplit + cand_cost[0] + part_cost;
-            finish <= 1'b1;
-            state <= StIdle;
-          end else if (last_block) begin
-            state <= StCmp;
-          end else begin
-            block <= block + 2'd1;
-            state <= StBlockStart;
+          // An 8x8 CU has one block, and its split shows in all four bits,
+          // one for each 4x4 word committed from the loop store
+          if (cmp_done && split_won) begin
+            if (trial_loop) split <= '1;
+            else split[block] <= 1'b1;
           end
         end
         StCmp: begin
@@ -348,6 +330,29 @@ module tpz_tree_luma
         end
         default: state <= StIdle;
       endcase
+
+      // Block end
+      if (block_done) begin
+        if (split_won) begin
+          sum0_dist <= sum0_dist + acc_dist[TrialSlot];
+          sum0_rate <= sum0_rate + acc_rate[TrialSlot] + flag_split;
+        end else begin
+          sum0_dist <= sum0_dist + acc_dist[0];
+          sum0_rate <= sum0_rate + acc_rate[0] + flag_unsplit;
+        end
+        if (last_block && single) begin
+          win <= '0;
+          win_dist <= sum0_dist + acc_dist[0];
+          win_rate <= sum0_rate + acc_rate[0] + flag_unsplit + cand_cost[0] + part_cost;
+          finish <= 1'b1;
+          state <= StIdle;
+        end else if (last_block) begin
+          state <= StCmp;
+        end else begin
+          block <= block + 2'd1;
+          state <= StBlockStart;
+        end
+      end
     end
   end
 
@@ -361,9 +366,11 @@ module tpz_tree_luma
         acc_clear[0] = 1'b1;
         acc_clear[TrialSlot] = 1'b1;
       end
-      StWait: cmp_start = split_on && block_back;
-      StBlockEnd: cmp_start = last_block && !single;
-      StSplitCmp: split_copy = cmp_done && best_index == 3'd1;
+      StWait: cmp_start = block_back && (split_on || last_block && !single);
+      StSplitCmp: begin
+        cmp_start  = cmp_done && last_block && !single;
+        split_copy = cmp_done && split_won;
+      end
       default: ;
     endcase
   end

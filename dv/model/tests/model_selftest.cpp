@@ -1002,10 +1002,11 @@ void test_split_choice_bounds() {
 // Flat 16x16 squares of 300 and 800 in a checkerboard
 int checker_value(int, int x, int y) { return (x / 16 + y / 16) & 1 ? 800 : 300; }
 
-// T and the choice folded again from B of every PU, one CTU. A CU goes to its split only where its parent
-// has a 2Nx2N hypothesis or its children explore no split. Every CU held back from its split is counted by
-// its reason (the 64x64 CU, a parent across the picture edge, or a parent above DEPTH_MIN), and every
-// narrowed CU that is the shallowest with a hypothesis on its path by its side.
+// T and the choice folded again from B of every PU, one CTU. A CU whose parent has no 2Nx2N hypothesis is
+// never narrowed to its unsplit side, and goes to its split only where its children explore no split. Every
+// such CU held back from its split is counted by its reason (the 64x64 CU, a parent across the picture edge,
+// or a parent above DEPTH_MIN). We also count those held back from their unsplit side and those that go to
+// their split.
 struct TreeFold {
   const PicConfig& cfg;
   const RoughCtu& ctu;
@@ -1013,7 +1014,7 @@ struct TreeFold {
   int held_top = 0;
   int held_edge = 0;
   int held_range = 0;
-  int shallowest_unsplit = 0;
+  int held_unsplit = 0;
   int shallowest_split = 0;
 
   uint64_t tree(int x, int y, int depth, bool parent_inside, bool parent_whole) {
@@ -1047,24 +1048,24 @@ struct TreeFold {
     const uint64_t margin = 16 + uint64_t(cfg.split_margin);
     Narrow& side = narrow[pu_index(depth, x, y)];
     side = 16 * kids > margin * own ? kNarrowUnsplit : 16 * own > margin * kids ? kNarrowSplit : kNarrowNone;
-    if (side == kNarrowSplit && !parent_whole && kids_split) {
-      side = kNarrowNone;
+    if (parent_whole) return std::min(own, kids);
+
+    held_unsplit += side == kNarrowUnsplit;
+    if (side == kNarrowSplit && kids_split) {
       held_top += depth == 0;
       held_edge += depth > 0 && !parent_inside;
       held_range += depth > 0 && parent_inside;
     }
-    if (!parent_whole) {
-      shallowest_unsplit += side == kNarrowUnsplit;
-      shallowest_split += side == kNarrowSplit;
-    }
+    if (side == kNarrowUnsplit || kids_split) side = kNarrowNone;
+    shallowest_split += side == kNarrowSplit;
     return std::min(own, kids);
   }
 };
 
 // Every depth range and three margins on content with picture edges, against the fold above. The choice
-// changes no rough list, and with ROUGH_SPLIT clear no CU is narrowed. The pictures hold CUs kept from their
-// split for each reason, and shallowest CUs narrowed to each side, so the model must apply the parent rule
-// where the fold does.
+// changes no rough list, and with ROUGH_SPLIT clear no CU is narrowed. The pictures hold CUs below no 2Nx2N
+// hypothesis that are kept from their split for each reason, kept from their unsplit side, and narrowed to
+// their split, so the model must apply the parent rule where the fold does.
 void test_split_choice_fold() {
   const Tables tables = Tables::defaults();
   const SampleValue pictures[] = {pattern_values(kNoise, 5), pattern_values(kGradient, 0), checker_value};
@@ -1075,7 +1076,7 @@ void test_split_choice_fold() {
   int held_top = 0;
   int held_edge = 0;
   int held_range = 0;
-  int shallowest_unsplit = 0;
+  int held_unsplit = 0;
   int shallowest_split = 0;
   for (const SampleValue& value : pictures) {
     for (int depth_min = 0; depth_min <= 4; ++depth_min) {
@@ -1103,7 +1104,7 @@ void test_split_choice_fold() {
             held_top += fold.held_top;
             held_edge += fold.held_edge;
             held_range += fold.held_range;
-            shallowest_unsplit += fold.shallowest_unsplit;
+            held_unsplit += fold.held_unsplit;
             shallowest_split += fold.shallowest_split;
             for (Narrow side : ctu.narrow) both_sides_seen[side] = true;
             for (Narrow side : plain[index].narrow) off_ok = off_ok && side == kNarrowNone;
@@ -1119,19 +1120,23 @@ void test_split_choice_fold() {
         "every choice occurs in the fold test");
   check(held_top > 0 && held_edge > 0 && held_range > 0,
         "the fold test keeps both sides for a 64x64 CU, a CU below the edge and one below DEPTH_MIN");
-  check(shallowest_unsplit > 0 && shallowest_split > 0,
-        "the fold test narrows shallowest CUs to each side");
+  check(held_unsplit > 0 && shallowest_split > 0,
+        "the fold test keeps CUs below no 2Nx2N hypothesis from their unsplit side and narrows some to the split");
   check(off_ok, "ROUGH_SPLIT clear narrows nothing and leaves the lists alone");
 }
 
 // Flat mid-grey at QP 27 and 10 bits: every PU's B is planar's mode cost of 25 (test_rough_flat_tie),
 // doubled to 50 at 64x64 and 32x32. An 8x8 CU folds to min(25, 4 * 25) = 25, so each 16x16 CU is narrowed
 // to its unsplit hypothesis at the reset margin of 3 (16 * 100 > 19 * 25), as is each 32x32 CU
-// (16 * 100 > 19 * 50) and the 64x64 CU (16 * 200 > 19 * 50), although its children explore their split.
+// (16 * 100 > 19 * 50). The 64x64 CU's costs point the same way (16 * 200 > 19 * 50), but it has no parent
+// and keeps both sides.
 //
-// The 64x64 CU then explores no split, and at the reset limits of 2600 its full search is admitted at 1064
-// and 1408 beats and its transform split at 1288 and 2304, with nothing after it in reserve. The CTU ends at
-// 1288 and 2304 with one 64x64 CU.
+// At the reset limits of 2600 the 64x64 CU runs beside its four 32x32 CUs, whose reserves are their own
+// fallbacks of 216 and 96. Its full search is admitted at max(1064, 864) + 4 = 1068 and 1408 + 384 = 1792
+// beats, the transform split at max(1288, 864) + 4 = 1292 and 2304 + 384 = 2688, and it records P = 1288.
+// 32x32 CU i explores no split and takes the transform split at 338 * (i + 1) + 216 * (3 - i) + 4, at most
+// 1356, and 2304 + 640 * (i + 1) + 96 * (3 - i) beats, at most 4864. The children end at 4 * 338 = 1352,
+// so the CTU ends at max(1352, 1288) + 4 = 1356 and 4864, and the 64x64 CU wins on its own.
 void test_split_choice_flat() {
   PicConfig cfg{};
   cfg.qp = 27;
@@ -1142,17 +1147,17 @@ void test_split_choice_flat() {
     costs_ok = costs_ok && rough.pus[index].best_cost == (index < kPuIndexBase[2] ? 50u : 25u);
   }
   check(costs_ok, "B of flat PUs");
-  bool unsplit = true;
-  for (int index = 0; index < kPuIndexBase[3]; ++index) unsplit = unsplit && rough.narrow[index] == kNarrowUnsplit;
-  check(unsplit, "flat 64x64 CU and the CUs below it narrowed to their unsplit hypotheses");
+  bool unsplit = rough.narrow[0] == kNarrowNone && rough_split_choice(50, 200, 3) == kNarrowUnsplit;
+  for (int index = 1; index < kPuIndexBase[3]; ++index) unsplit = unsplit && rough.narrow[index] == kNarrowUnsplit;
+  check(unsplit, "flat 64x64 CU keeps both sides, the CUs below it their unsplit hypotheses alone");
 
   const CtuPackets& ctu = encoded.ctus[0];
   const PacketRecords records = parse_records(ctu.syn);
   const bool one_cu = records.cus.size() == 1 && records.cus[0].log2_size == 6 && ctu.paths.size() == 1 &&
-                      ctu.paths[0].full_search && ctu.paths[0].tu_split_tried && !ctu.paths[0].split_explored;
-  check(one_cu && ctu.chain_count == 1288 && ctu.beat_count == 2304 && ctu.nominal_count == 1288 &&
+                      ctu.paths[0].full_search && ctu.paths[0].tu_split_tried && ctu.paths[0].split_explored;
+  check(one_cu && ctu.chain_count == 1356 && ctu.beat_count == 4864 && ctu.nominal_count == 2432 &&
             !ctu.guard_split_reached && !ctu.guard_fallback_reached,
-        "flat CTU coded as one 64x64 CU at 1288 and 2304");
+        "flat CTU coded as one 64x64 CU at 1356 and 4864");
   check(encoded.decoded, "decode path of the flat CTU");
 }
 
@@ -1401,9 +1406,10 @@ int checker_columns(int component, int x, int y) {
 // 1544 + 2 * 48 + 14 * 34 + 4 = 2120. CU 3, with both sides, is refused at 2120 + 548 = 2668 and takes the
 // fallback. The CTU ends at 2336 and 3 * 640 + 34 * 32 + 14 * 28 + 96 = 3496 with both flags.
 //
-// The columns picture narrows the last 32x32 CU to its unsplit side in {1,3}, although the CU has no parent
-// with a 2Nx2N hypothesis. Its walk is that of the checkerboard up to CU 3, whose reserve is the same 216
-// and 96. CU 3 explores no split and is refused at 2120 + 282 = 2402, so the CTU ends as with both sides.
+// In {1,3} the columns picture keeps the last 32x32 CU with both sides, as its parent has no 2Nx2N
+// hypothesis. Its walk is that of the checkerboard up to CU 3, whose reserve is the same 216 and 96. The full
+// search of CU 3 costs at least max(282, 4 * 70) + 4 = 286 whatever its children's choice, so it is refused
+// at 2406 or more and the CTU ends as the checkerboard's.
 //
 // In {0,3} the 64x64 CU keeps both sides, its first three 32x32 CUs and their
 // 16x16 CUs are narrowed to their split, and the last 32x32 CU to its unsplit side. The reserves are 48 8x8
@@ -1424,7 +1430,7 @@ void test_refused_fallback() {
   };
   const Refused cases[] = {{"both sides", checker_value, 1, kNarrowNone, kPuIndexBase[2], 2336, 3496},
                            {"narrowed to its unsplit side", checker_columns, 0, kNarrowUnsplit, 1, 2328, 3880},
-                           {"narrowed to its unsplit side in {1,3}", checker_columns, 1, kNarrowUnsplit,
+                           {"of the columns with both sides in {1,3}", checker_columns, 1, kNarrowNone,
                             kPuIndexBase[2], 2336, 3496}};
   for (const Refused& refused : cases) {
     const CheckerWalk walk = checker_walk(2340, true, refused.value, refused.depth_min);
@@ -1452,25 +1458,31 @@ int rows_value(int component, int, int y) {
   return int(std::lround(512 + 200 * std::sin(M_PI * y / 4)));
 }
 
-// Ranges of two adjacent depths, where the shallowest CUs are narrowed both ways. Flat mid-grey in {0,1}
-// narrows the 64x64 CU to its unsplit hypothesis (16 * 4 * 50 > 19 * 50), and it ends at 1288 and 2304 as
-// in test_split_choice_flat. In the fine checkerboard the 32x32 CUs explore no split and read well below
-// the 64x64 CU, so it is narrowed to its split and takes it alone. Each 32x32 CU is then admitted with the
-// transform split at 338 against a rest of 216 for each CU after it, so the CTU ends at 4 * 338 = 1352 and
-// 4 * 640 = 2560 with four 32x32 CU records.
+// Ranges of two adjacent depths, where the shallowest CUs can go to their split but never to their unsplit
+// side alone. Flat mid-grey in {0,1} points the 64x64 CU to its unsplit side (16 * 4 * 50 > 19 * 50), but
+// it keeps both sides. Its 32x32 CUs explore no split, as in test_split_choice_flat, so the walk is the same
+// and the CTU ends at 1356 and 4864 with one 64x64 CU. In the fine checkerboard the 32x32 CUs read well
+// below the 64x64 CU, so it is narrowed to its split and takes it alone. Each 32x32 CU is then admitted with
+// the transform split at 338 against a rest of 216 for each CU after it, so the CTU ends at 4 * 338 = 1352
+// and 4 * 640 = 2560 with four 32x32 CU records.
 //
 // The specification's 32x32 CU with DEPTH_MIN = 1 and DEPTH_MAX = 2 is that of the horizontal stripes. The
 // 64x64 CU has no hypothesis and the 16x16 CUs explore no split, so each 32x32 CU is held against the sum of
-// B over its four 16x16 CUs. The first three are narrowed to their split and the last to its unsplit side.
-// Every 16x16 CU is admitted with the transform split at 128 and 192 against a rest of at most
-// 3 * 70 + 2 * 280 + 216 = 986, then the last 32x32 CU at 338 and 640, so the CTU ends at
-// 12 * 128 + 338 = 1874 and 12 * 192 + 640 = 2944.
+// B over its four 16x16 CUs. The first three are narrowed to their split. The last one's costs point to its
+// unsplit side, so it keeps both sides and its reserve is its fallback of 216 and 96. Every 16x16 CU of the
+// first three is admitted with the transform split at 128 and 192 against a rest of at most
+// 3 * 70 + 2 * 280 + 216 = 986 and 3 * 24 + 3 * 96 = 360, which gives 1536 and 2304. The last 32x32 CU runs
+// beside its children. Its full search is admitted at 1536 + max(282, 280) + 4 = 1822 and the transform
+// split at 1536 + 342 = 1878 and 2304 + 640 + 96 = 3040 beats, and it records P = 1536 + 338 = 1874. Its
+// 16x16 CU j takes the transform split at 1536 + 128 * (j + 1) + 70 * (3 - j) + 4, at most 2052. The
+// children end at 1536 + 4 * 128 = 2048, so the CTU ends at max(2048, 1874) + 4 = 2052 and
+// 2304 + 640 + 4 * 192 = 3712. The 32x32 CU then wins against its split.
 //
-// In {1,3} the 32x32 CUs explore a split whose children explore theirs, so they keep both sides where the
-// costs point to the split and are still narrowed where they point to the unsplit side. The columns picture
-// shows it. At both limits 2600 its walk follows test_split_choice_walk up to CU 3, which now explores no
-// split. Its full search is admitted at 2316 + 282 = 2598 and its transform split refused at
-// 2316 + 338 = 2654, so the CTU ends at 2598 and 3 * (640 + 16 * 32) + 416 = 3872 with the split flag alone.
+// In {1,3} the 32x32 CUs explore a split whose children explore theirs, so they keep both sides wherever
+// their costs point. The columns picture shows it with its last 32x32 CU, whose costs point to the unsplit
+// side. At both limits 2600 the walk follows test_split_choice_walk, where CU 3 also keeps both sides and
+// takes the fallback. Its full search costs at least 286 and is refused at 2316 + 286 = 2602 or more, so the
+// CTU ends at 2532 and 3552 with the fallback flag.
 void test_split_choice_two_depths() {
   struct Range {
     const char* name;
@@ -1493,15 +1505,18 @@ void test_split_choice_two_depths() {
     check(encoded.back().decoded, std::string("decode path, ") + range.name);
   }
 
-  // Flat 64x64 CU narrowed to its unsplit side
+  // Flat 64x64 CU with both sides
   const CtuPackets& flat = encoded[0].ctus[0];
   const PacketRecords flat_records = parse_records(flat.syn);
-  check(rough[0].pus[0].best_cost == 50 && rough[0].narrow[0] == kNarrowUnsplit,
-        "flat in {0,1}: 64x64 CU narrowed to its unsplit hypothesis");
-  check(flat_records.cus.size() == 1 && flat_records.cus[0].log2_size == 6 && flat.paths[0].full_search &&
-            flat.paths[0].tu_split_tried && !flat.paths[0].split_explored && flat.chain_count == 1288 &&
-            flat.beat_count == 2304 && !flat.guard_split_reached && !flat.guard_fallback_reached,
-        "flat in {0,1}: one 64x64 CU at 1288 and 2304");
+  uint64_t flat_kids = 0;
+  for (int index = 1; index < kPuIndexBase[2]; ++index) flat_kids += rough[0].pus[index].best_cost;
+  check(rough[0].pus[0].best_cost == 50 && flat_kids == 200 && rough[0].narrow[0] == kNarrowNone,
+        "flat in {0,1}: 64x64 CU keeps both sides although its costs point to its unsplit hypothesis");
+  check(flat_records.cus.size() == 1 && flat_records.cus[0].log2_size == 6 && flat.paths.size() == 1 &&
+            flat.paths[0].full_search && flat.paths[0].tu_split_tried && flat.paths[0].split_explored &&
+            flat.chain_count == 1356 && flat.beat_count == 4864 && flat.nominal_count == 2432 &&
+            !flat.guard_split_reached && !flat.guard_fallback_reached,
+        "flat in {0,1}: one 64x64 CU at 1356 and 4864");
 
   // Fine checkerboard 64x64 CU narrowed to its split
   const CtuPackets& checker = encoded[1].ctus[0];
@@ -1520,7 +1535,7 @@ void test_split_choice_two_depths() {
             !checker.guard_split_reached && !checker.guard_fallback_reached,
         "fine checkerboard in {0,1}: four 32x32 CUs at 1352 and 2560");
 
-  // 32x32 CUs in {1,2} both ways
+  // 32x32 CUs in {1,2} to the split or with both sides
   const CtuPackets& rows = encoded[2].ctus[0];
   const PacketRecords row_records = parse_records(rows.syn);
   bool sides = true;
@@ -1530,18 +1545,18 @@ void test_split_choice_two_depths() {
     for (int k = 0; k < 4; ++k) sum += rough[2].pus[pu_index(2, cu.x + 16 * (k & 1), cu.y + 16 * (k >> 1))].best_cost;
     const uint64_t own = rough[2].pus[index].best_cost;
     sides = sides && (index < 4 ? 16 * own > 19 * sum && rough[2].narrow[index] == kNarrowSplit
-                                : 16 * sum > 19 * own && rough[2].narrow[index] == kNarrowUnsplit);
+                                : 16 * sum > 19 * own && rough[2].narrow[index] == kNarrowNone);
   }
   check(sides && split_alone_at(rows, 1, 3),
-        "stripes in {1,2}: three 32x32 CUs narrowed to their split, the last to its unsplit side");
+        "stripes in {1,2}: three 32x32 CUs narrowed to their split, the last kept with both sides");
   bool records_ok = row_records.cus.size() == 13 && rows.paths.size() == 13;
   for (size_t k = 0; records_ok && k < 13; ++k) {
     records_ok = row_records.cus[k].log2_size == (k < 12 ? 4 : 5) && rows.paths[k].full_search &&
-                 rows.paths[k].tu_split_tried && !rows.paths[k].split_explored;
+                 rows.paths[k].tu_split_tried && rows.paths[k].split_explored == (k == 12);
   }
-  check(records_ok && rows.chain_count == 1874 && rows.beat_count == 2944 && rows.nominal_count == 1874 &&
+  check(records_ok && rows.chain_count == 2052 && rows.beat_count == 3712 && rows.nominal_count == 2052 &&
             !rows.guard_split_reached && !rows.guard_fallback_reached,
-        "stripes in {1,2}: twelve 16x16 CUs and one 32x32 CU at 1874 and 2944");
+        "stripes in {1,2}: twelve 16x16 CUs, then the last 32x32 CU won against its split, at 2052 and 3712");
 
   // The same 32x32 CUs in {1,3}
   const CheckerWalk wide = checker_walk(2600, true, checker_columns);
@@ -1552,19 +1567,16 @@ void test_split_choice_two_depths() {
     uint64_t sum = 0;
     for (int k = 0; k < 4; ++k) sum += rough_tree(wide.rough, cu.x + 16 * (k & 1), cu.y + 16 * (k >> 1), 2, false);
     const uint64_t own = wide.rough.pus[index].best_cost;
-    held = held && (index < 4 ? 16 * own > 19 * sum && wide.rough.narrow[index] == kNarrowNone
-                              : 16 * sum > 19 * own && wide.rough.narrow[index] == kNarrowUnsplit);
+    held = held && wide.rough.narrow[index] == kNarrowNone && (index < 4 ? 16 * own > 19 * sum : 16 * sum > 19 * own);
   }
   check(held && split_alone_at(ctu, kPuIndexBase[2], kPuIndexBase[2] + 11),
-        "columns in {1,3}: checkerboard CUs keep both sides, the columns CU narrowed to its unsplit side");
-  const PacketRecords wide_records = parse_records(ctu.syn);
-  check(eight_by_eight_records(ctu, 48, 48) && wide_records.cus.size() == 49 &&
-            wide_records.cus[48].log2_size == 5 && ctu.paths[48].full_search && !ctu.paths[48].tu_split_tried &&
-            !ctu.paths[48].split_explored && wide.encoded.decoded,
-        "columns in {1,3}: 48 8x8 CU records, then the columns CU by its full search");
-  check(ctu.chain_count == 2598 && ctu.beat_count == 3872 && ctu.nominal_count == 2598 && ctu.guard_split_reached &&
-            !ctu.guard_fallback_reached,
-        "columns in {1,3} at limits 2600 ends at 2598 and 3872");
+        "columns in {1,3}: every 32x32 CU keeps both sides, whichever side its costs point to");
+  check(eight_by_eight_records(ctu, 48, 48) && fallback_record(ctu, 48, 32, 32) &&
+            parse_records(ctu.syn).cus.size() == 49 && wide.encoded.decoded,
+        "columns in {1,3}: 48 8x8 CU records, then the columns CU by its fallback");
+  check(ctu.chain_count == 2532 && ctu.beat_count == 3552 && ctu.nominal_count == 2532 && !ctu.guard_split_reached &&
+            ctu.guard_fallback_reached,
+        "columns in {1,3} at limits 2600 ends at 2532 and 3552");
 }
 
 // At the lowest GUARD_FALLBACK, 2184 with the split limit the same, 32x32 CUs 0 and 1 are admitted as in
@@ -1598,9 +1610,9 @@ void test_split_choice_floor() {
 // Coded CUs against the choice. In the coded tree, where no larger CU record encloses it, a CU narrowed to
 // its unsplit side is one CU record that explored no split, coded by its full search or its fallback, and
 // one narrowed to its split has no record and took its split alone. Only a CU narrowed to its split takes
-// its split alone, and only where its parent has a 2Nx2N hypothesis or its children explore no split. A CU
-// record coded by its fallback needs the fallback flag. The flag can also come from a CU whose parent's
-// unsplit side won, so it leaves no record.
+// its split alone. A CU is narrowed to its unsplit side only where its parent has a 2Nx2N hypothesis, and to
+// its split only there or where its children explore no split. A CU record coded by its fallback needs the
+// fallback flag. The flag can also come from a CU whose parent's unsplit side won, so it leaves no record.
 struct NarrowedCounts {
   int split_alone = 0;
   int unsplit = 0;
@@ -1629,7 +1641,8 @@ bool narrowed_ctu_ok(const PicConfig& cfg, const CtuPackets& ctu, const RoughCtu
                          .has_2nx2n;
     }
     const bool kids_split = cu_shape(cfg, 64 * ctu.cx + cu.x, 64 * ctu.cy + cu.y, cu.depth + 1).explores_split;
-    ok = ok && (side != kNarrowSplit || parent_2nx2n || !kids_split) && (!split_alone || side == kNarrowSplit);
+    ok = ok && (side != kNarrowSplit || parent_2nx2n || !kids_split) && (side != kNarrowUnsplit || parent_2nx2n) &&
+         (!split_alone || side == kNarrowSplit);
     counts.shallowest += side != kNarrowNone && !parent_2nx2n;
 
     // Own record and any larger record around it

@@ -247,8 +247,8 @@ class RoughChoice {
   }
 
   // A CU whose parent has no 2Nx2N hypothesis (the 64x64 CU, one whose parent crosses the edge, or
-  // one at DEPTH_MIN) goes to its split only when its children explore no split. A tie counts only
-  // on a bound that can decide the choice.
+  // one at DEPTH_MIN) never goes to its unsplit side, and goes to its split only when its children
+  // explore no split. A tie counts only on a bound that can decide the choice.
   uint64_t tree_cost(int depth, int x, int y, bool parent_2nx2n) {
     const int half = 32 >> depth;
     if (depth == 3) {
@@ -271,11 +271,11 @@ class RoughChoice {
     const bool split_side = parent_2nx2n || !explores(depth + 1);
     const uint64_t margin = 16 + uint64_t(config_.split_margin);
     tpz::Narrow& choice = narrow_[size_t(tpz::pu_index(depth, x, y))];
-    if (16 * kids > margin * own) choice = tpz::kNarrowUnsplit;
+    if (parent_2nx2n && 16 * kids > margin * own) choice = tpz::kNarrowUnsplit;
     if (split_side && 16 * own > margin * kids) choice = tpz::kNarrowSplit;
     held_[size_t(tpz::pu_index(depth, x, y))] = !split_side && 16 * own > margin * kids;
     tie_[size_t(tpz::pu_index(depth, x, y))] =
-        16 * kids == margin * own || (split_side && 16 * own == margin * kids);
+        (parent_2nx2n && 16 * kids == margin * own) || (split_side && 16 * own == margin * kids);
     return std::min(own, kids);
   }
 

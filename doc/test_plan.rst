@@ -396,27 +396,29 @@ the {1,2} window of ``chroma_later_winner_every_size``. Those pictures clear
 ``ROUGH_SPLIT``, so the tests still reach the paths they were chosen for, and
 the case notes in ``dv/tests/cases`` give their counts with it set. Every other
 test keeps its expectations with the choice on. With the choice set in those
-pictures, ``--model-only`` runs show that only ``unsplit_wins_depth12`` still
-reaches its floors (49 unsplit wins against 40). The others fall short:
+pictures, ``--model-only`` runs give the counts below. The first three tests
+still reach every floor they hold, while the last three fall short on the
+counter shown.
 
 ==========================================  =========================  =====  =====
 Test                                        Counter                    Count  Floor
 ==========================================  =========================  =====  =====
-``loop_handover_depth24_mandel``            ``unsplit_won``               19     20
+``unsplit_wins_depth12``                    ``unsplit_won``               49     40
+``loop_handover_depth24_mandel``            ``unsplit_won``               30     20
+``chroma_edges_planar8_bd8_qp32``           ``nxn_chroma_dm_right``        1      1
 ``loop_handover_whole_range_saddle``        ``unsplit_won``               42     50
 ``chroma_later_winner_every_size``          ``later_chroma32``             0      2
 ``chroma_edges_p010_bd10_qp22``             ``nxn_chroma_dm_right``        1      4
-``chroma_edges_planar8_bd8_qp32``           ``nxn_chroma_dm_right``        0      1
 ==========================================  =========================  =====  =====
 
 Whenever ``--expect-min`` is given, the harness works out the choice of every
 CU of depth 0 to 2 again from the model's rough search. It checks ``B`` of
 every PU it uses against the ``Jrmd`` of the PU's first candidate, folds the
 rough tree costs with the picture's own depth range, edges and margin,
-narrows a CU whose parent has no 2Nx2N hypothesis to its split only where its
-children explore no split, and fails the test when the model's choice of any
-CU differs. A CU that takes its split
-alone leaves no CU record of its own, so the model also returns the CUs of
+narrows a CU whose parent has no 2Nx2N hypothesis only to its split and only
+where its children explore no split, and fails the test when the model's
+choice of any CU differs. A CU that takes its split alone
+leaves no CU record of its own, so the model also returns the CUs of
 depth 0 to 2 that took it. The harness fails a test where a CU not narrowed to
 its split takes its split alone, where the model splits a CU narrowed to its
 unsplit CU, or where a CU narrowed to its split in the coded tree has a CU
@@ -447,24 +449,29 @@ Counter                   CUs counted
 
 The ``rough_split_`` tests hold these counts, and the block must match the
 model bit for bit on them. A CU of depth ``d`` can be narrowed when
-``DEPTH_MIN <= d < DEPTH_MAX`` and ``d <= 2``, to its unsplit CU wherever the
-rough costs say so. It goes to its split only where its parent has a 2Nx2N
-hypothesis or its children explore no split. The shallowest CU with a
-hypothesis, such as the 64x64 CU, one at ``DEPTH_MIN`` or one whose parent
-crosses the picture edge, therefore goes to its split only when
-``d + 1 >= min(DEPTH_MAX, 3)``, as in a range of two adjacent depths or for
-the 16x16 CUs of {2,4}. Elsewhere it keeps its split side, and ``split_held``
-counts it. For example, over the whole
-range the mid-grey CTU of ``rough_split_depth04_mandel`` narrows its 64x64 CU
-to the unsplit CU and codes one 64x64 CU, while the 32x32 CUs of {1,3} in
-``rough_split_depth13_mandel`` keep their split side 75 times.
+``DEPTH_MIN <= d < DEPTH_MAX`` and ``d <= 2``. It goes to its unsplit CU only
+where its parent has a 2Nx2N hypothesis, and to its split only there or where
+its children explore no split. The shallowest CU with a hypothesis, such as
+the 64x64 CU, one at ``DEPTH_MIN`` or one whose parent crosses the picture
+edge, is therefore never narrowed to its unsplit CU. It goes to its split only
+when ``d + 1 >= min(DEPTH_MAX, 3)``, as in a range of two adjacent depths or
+for the 16x16 CUs of {2,4}. Elsewhere it keeps its split side, and
+``split_held`` counts it. For example, over the whole range the mid-grey CTU
+of ``rough_split_depth04_mandel`` keeps both sides of its 64x64 CU, although
+the rough costs point to the unsplit CU, and codes one 64x64 CU. The 32x32
+CUs of {1,3} in ``rough_split_depth13_mandel`` keep their split side 75
+times, and the 16x16 CUs of {2,4} in ``rough_split_depth24_saddle`` go to
+their split 142 times and never to their unsplit CU.
 
-A CU exactly on a bound of the margin is rare. A tie on the split bound of a
-CU that cannot go to its split decides nothing, so it is not counted. At the
-reset margin of 3 a 200x120 window of the 10-bit fractal at QP 21 has one, so
-``rough_split_edge_mandel`` and ``rough_split_back_to_back`` hold
-``margin_ties`` at 1, and ``rough_split_depth24_saddle`` holds it at 2 with one
-tie in each of its last three pictures.
+A CU exactly on a bound of the margin is rare. A tie on a bound that cannot
+decide the choice of its CU decides nothing, so it is not counted. Such bounds
+are the unsplit bound of a CU whose parent has no 2Nx2N hypothesis and the
+split bound of a CU that cannot go to its split. At the reset margin of 3 the
+8-bit 200x120 fractal at QP 13 and a 200x120 window of the 10-bit fractal at
+QP 21 have one each, and ``rough_split_edge_mandel`` and
+``rough_split_back_to_back`` code both. ``rough_split_depth24_saddle`` has one
+in its second picture and one in its fourth. The three tests hold
+``margin_ties`` at 1.
 
 The counts of each test are in ``dv/tests/cases/speculation_stripes.txt``,
 ``dv/tests/cases/search_paths.txt``,

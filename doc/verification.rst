@@ -138,12 +138,12 @@ model's list of the CUs that took their split alone, the harness checks that
 each narrowed CU kept the side it was narrowed to. The ``rough_split_`` tests
 hold floors on how often each side is kept and how often a CU that keeps one
 side or both takes the fallback, so a change that stops narrowing fails them.
-A CU whose parent has no 2Nx2N hypothesis goes to its split only where its
-children explore no split. The ``rough_split_`` tests narrow such CUs both
-ways in {2,4} and hold a floor on the 32x32 CUs of {1,3} and {1,4} that keep
-their split side. In ranges of two adjacent depths the tpz_rmd unit tests
-compare such choices with the model, to the split in {1,2} and {2,3} and to
-the unsplit CU in {1,2}.
+A CU whose parent has no 2Nx2N hypothesis is never narrowed to its unsplit
+CU, and goes to its split only where its children explore no split. The
+``rough_split_`` tests narrow such CUs to the split in {2,4} and hold a floor
+on the 32x32 CUs of {1,3} and {1,4} that keep their split side. In ranges of
+two adjacent depths the tpz_rmd unit tests compare such choices with the
+model, to the split in {1,2} and {2,3}.
 The checkers of tpz_rmd and tpz_tree carry its cover points (see Cover
 points).
 Because the reserves follow the choice, tpz_tree_chk also works out the

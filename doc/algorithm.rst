@@ -594,8 +594,7 @@ codes an unsplit hypothesis and explores its split, and in wider ranges the
 deeper levels run one after another in the child context.
 
 For example, over the whole depth range the 64x64 CU of an inside CTU is
-never narrowed to its split, and unless it is narrowed to its unsplit
-hypothesis it runs beside its children. Its full search then costs at most
+never narrowed and runs beside its children. Its full search costs at most
 ``max(1,064, 2,176) + 4 = 2,180`` in chain, within every ``GUARD_FALLBACK``
 that PUSH accepts, while a 32x32 or 16x16 CU narrowed to its split codes its
 split alone.

@@ -532,7 +532,8 @@ Review of the rough split rework
        its children over the whole range, which fails where it is narrowed
        to its unsplit hypothesis
      - minor
-     - the example names that case
+     - no CU whose parent has no 2Nx2N hypothesis is narrowed to its unsplit
+       hypothesis any more (row 51), so the example holds as it stands
      - none needed
    * - 49
      - The stripes example said that the children's rough cost is about half

@@ -57,8 +57,10 @@ except where a line below says otherwise.
   smoothing, 4x4 and 8x8 Hadamard SATD with half SATD for 64x64 and 32x32
   PUs, a sorted candidate store, and the rough split choice, which narrows
   each 32x32 and 16x16 CU whose parent has a 2Nx2N hypothesis to its split,
-  its unsplit CU or both by the rough costs of its CTU, decided while the
-  CTU is ranked
+  its unsplit CU or both by the rough costs of its CTU, and takes a CU whose
+  parent has none to its split where its children explore no split (the
+  shallowest CUs of {0,1}, {1,2}, {2,3} and {2,4}), decided while the CTU is
+  ranked
 - two RDO lanes at 16 samples per cycle with prediction in all 35 modes,
   forward and inverse 4x4 DST and 4- to 32-point DCT with constant products
   as shift-and-add and the 32-point odd part folded over two beats,

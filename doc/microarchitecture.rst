@@ -1099,22 +1099,25 @@ Finalize
 When a CU is kept, ``tpz_tree_fin`` latches the winner and the CU, copies the
 winner's edges into the final map and its modes into the mode map, queues its
 commits beside the copies and writes its decision list entries. The mode map
-is filled in the start cycle, straight from the evaluation's hypothesis, and
-the copies go out in the three cycles after it, luma, Cb and Cr.
+is filled and the luma copy goes out in the start cycle, both straight from
+the evaluation's hypothesis, and the Cb and Cr copies follow in the two cycles
+after it.
 
 The evaluation reports the hypothesis in the cycle after its chroma pick or
 its comparison of the two hypotheses is done, and the walk may start the
-finalize and hand over the next CU in that same cycle. The next CU reads its
-most probable modes one cycle later, from the filled map, and its first luma
-request goes out one cycle after that, once the luma copy has been
-presented. A request of the next CU waits while the copy of its own
-component is still to come. It then reads the kept CU's units from the final
-map like any other decided unit, and never meets the copy on the banks'
-port. The commits and the list go on
-behind it. This holds only while the next CU lies apart from the kept one. The
-lanes hold back a job only while a queued commit reads its scratch words,
-compared by position, or its loop slot. So the next CU waits until the commits
-are queued when it overlaps the kept CU (a parent evaluated after its
+finalize and hand over the next CU in that same cycle. In the next cycle the
+2Nx2N luma of the next CU reads its most probable modes from the filled map
+and sends its first request, which sees the luma copy through the bank
+bypass. The evaluation sends no luma request while it waits for the walk, so
+the luma copy never meets one on the banks' port. A chroma request of the next
+CU waits while the copy of its own component is still to come. Every request
+then reads the kept CU's units from the final map like any other decided
+unit. The commits and the list go on behind it.
+
+The next CU starts beside the finalize only while it lies apart from the kept
+one. The lanes hold back a job only while a queued commit reads its scratch
+words, compared by position, or its loop slot. So the next CU waits until the
+commits are queued when it overlaps the kept CU (a parent evaluated after its
 children), or when the winner is committed from the loop stores (NxN, or the
 split trial of an 8x8 CU), whose slots the next CU's loop jobs reuse.
 
@@ -1260,9 +1263,9 @@ one before it. On a fallback CU the last result is summed, the luma reports
 its winner, and for an 8x8 CU the chroma pick starts in that cycle. The
 evaluation reports the hypothesis one cycle after the pick, the record starts
 the finalize and the next CU starts in that cycle, and its luma request goes
-to the lane port 4 cycles later. Over the 264 CUs that follow a fallback CU
-in ``cycles_guard_noise_depth34`` that takes 18 cycles on average and at most
-28 (``make test-top``). The checker prints the gap and the mean cycles from
+to the lane port 3 cycles later. Over the 264 CUs that follow a fallback CU
+in ``cycles_guard_noise_depth34`` that takes 17 cycles on average and at most
+27 (``make test-top``). The checker prints the gap and the mean cycles from
 one CU start to the next at the end of each run.
 
 To meet the bound, the next CU's first request must reach the pool before the

@@ -5,7 +5,7 @@
 // lane's first-beat delay on top of its chain cost, so real cycles are about
 // two to three times the count.
 // The gap check between CUs is off for the same wait on the decision, which
-// puts the next CU's first job about 18 cycles after a fallback CU's last
+// puts the next CU's first job about 17 cycles after a fallback CU's last
 // result where the issue bound allows 2.
 bind tpz_tree tpz_tree_chk #(
     .NominalCheck(1'b0),

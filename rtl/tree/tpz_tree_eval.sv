@@ -423,9 +423,9 @@ module tpz_tree_eval
   assign pu_take = pu_first && port_ready;
   assign chroma_take = chroma_first && port_ready;
 
-  // A request waits for the copy of its component by the finalize before it,
-  // because it reads the kept CU's units from the final map and shares the
-  // banks' port with the copy
+  // A chroma request waits for the copy of its component by the finalize
+  // before it, because it reads the kept CU's units from the final map and
+  // shares the banks' port with the copy
   assign req_hold = copy_pending[req.comp];
   assign req_valid = req_any && !req_hold;
   assign port_ready = req_ready && !req_hold;

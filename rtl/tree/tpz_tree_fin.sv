@@ -127,7 +127,7 @@ module tpz_tree_fin
       case (state)
         StIdle: begin
           if (start) begin
-            copy_step <= '0;
+            copy_step <= 2'd1;
             commit_step <= '0;
             state <= StWork;
           end
@@ -169,8 +169,11 @@ module tpz_tree_fin
     end
   end
 
-  // Map copies. The evaluation's split copy never meets a finalize, which
-  // runs only while the evaluation waits for it.
+  // Map copies. The luma copy goes out in the start cycle, from the inputs,
+  // so that a CU started beside this finalize can request luma in the next
+  // cycle, and Cb and Cr follow in the two cycles after it. The evaluation's
+  // split copy comes only after a result of the next CU, by which time the
+  // copies are done.
   always_comb begin
     copy_valid = 1'b1;
     copy_to = FinalMap;
@@ -181,13 +184,19 @@ module tpz_tree_fin
       copy_x4   = split_x4;
       copy_y4   = split_y4;
       copy_log2 = split_log2;
+    end else if (state == StIdle) begin
+      copy_valid = start;
+      copy_from = MapW'(hyp_in.luma_slot);
+      copy_x4 = cu_x4_in;
+      copy_y4 = cu_y4_in;
+      copy_log2 = cu_log2_in;
     end else begin
       copy_valid = state == StWork && copies_left;
       copy_comp = comp_e'(copy_step);
-      copy_from = MapW'(copy_step == 2'd0 ? hyp.luma_slot : hyp.chroma.slot);
-      copy_x4 = copy_step == 2'd0 ? cu_x4 : {1'b0, cu_x4[3:1]};
-      copy_y4 = copy_step == 2'd0 ? cu_y4 : {1'b0, cu_y4[3:1]};
-      copy_log2 = copy_step == 2'd0 ? cu_log2 : cu_log2 - 3'd1;
+      copy_from = MapW'(hyp.chroma.slot);
+      copy_x4 = {1'b0, cu_x4[3:1]};
+      copy_y4 = {1'b0, cu_y4[3:1]};
+      copy_log2 = cu_log2 - 3'd1;
     end
   end
 
@@ -199,10 +208,11 @@ module tpz_tree_fin
   assign fill_log2  = cu_log2_in;
   assign fill_mode  = hyp_in.mode;
 
-  // Components whose copy is still to come, for the next CU's requests
-  always_comb begin
-    for (int c = 0; c < 3; c++) copy_pending[c] = state == StWork && copy_step <= 2'(c);
-  end
+  // Chroma components whose copy is still to come, for the next CU's
+  // requests. The luma copy is over before the next CU can request.
+  assign copy_pending[0] = 1'b0;
+  assign copy_pending[1] = state == StWork && copy_step == 2'd1;
+  assign copy_pending[2] = state == StWork && copy_step != 2'd3;
 
   // Commits: luma blocks or PUs from their slots, then Cb and Cr
   always_comb begin

@@ -136,7 +136,7 @@ module tpz_tree_luma
   assign pick_trial  = trial_left && trial_ready && (trial_next == '0 || !cands_left);
 
   always_ff @(posedge clk) begin
-    if (!rst_n || state == StBlockStart || state == StIdle) begin
+    if (!rst_n || state == StBlockStart || state == StIdle && !start) begin
       trial_flight <= '0;
     end else begin
       trial_flight <= trial_flight + 3'(take && pick_trial) - 3'(trial_done);
@@ -208,7 +208,9 @@ module tpz_tree_luma
     end
   end
 
-  assign req_valid = state == StIssue && (cands_left || pick_trial);
+  // The first job goes out in the start cycle, so the block and the job
+  // counts are cleared when the unit finishes
+  assign req_valid = (state == StIssue || state == StIdle && start) && (cands_left || pick_trial);
 
   logic block_back;
 
@@ -275,6 +277,7 @@ module tpz_tree_luma
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state <= StIdle;
+      block <= '0;
       cand_next <= '0;
       trial_next <= '0;
       finish <= 1'b0;
@@ -288,13 +291,10 @@ module tpz_tree_luma
         StIdle: begin
           if (start) begin
             for (int k = 0; k < 3; k++) cand_cost[k] <= mode_cost(cand[k], mpm, cost);
-            block <= '0;
             sum0_dist <= '0;
             sum0_rate <= '0;
             split <= '0;
             split_loop <= split_on && trial_loop;
-            cand_next <= '0;
-            trial_next <= '0;
             state <= StIssue;
           end
         end
@@ -324,6 +324,9 @@ module tpz_tree_luma
             win_dist <= best_index == 3'd0 ? sum0_dist : acc_dist[best_index[1:0]];
             win_rate <= best_index == 3'd0 ? sum0_rate + cand_cost[0] + part_cost
                 : acc_rate[best_index[1:0]] + other_flags + cand_cost[best_index[1:0]] + part_cost;
+            block <= '0;
+            cand_next <= '0;
+            trial_next <= '0;
             finish <= 1'b1;
             state <= StIdle;
           end
@@ -344,6 +347,9 @@ module tpz_tree_luma
           win <= '0;
           win_dist <= sum0_dist + acc_dist[0];
           win_rate <= sum0_rate + acc_rate[0] + flag_unsplit + cand_cost[0] + part_cost;
+          block <= '0;
+          cand_next <= '0;
+          trial_next <= '0;
           finish <= 1'b1;
           state <= StIdle;
         end else if (last_block) begin

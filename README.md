@@ -301,7 +301,7 @@ Features not built yet:
   split decided per 32x32 node), the next CU's first job issued within 2
   cycles of the result it waits for (the walk and the finalize now run beside
   the evaluation, but the next CU still starts only after the current CU's
-  decision, 23 cycles on average after a fallback CU's last result in `make
+  decision, 17 cycles on average after a fallback CU's last result in `make
   test-top`, cycles_guard_noise_depth34), chroma of CUs from 16x16 up started
   with its luma and chosen after the luma decision among the winner's legal
   modes, chroma of a decided CU beside the next CU's luma, the first PU of
@@ -328,18 +328,36 @@ Known weaknesses:
   streams and on the rmd unit tests.
 - Six tests whose floors count CUs that win unsplit or later chroma modes
   name `rough_split=0`, so those paths are measured only without the choice.
-  With the choice at its reset settings, four of them would still reach
-  their floors and two, both over the whole depth range, would not
-  (loop_handover_whole_range_saddle with 42 unsplit wins against 50, and
-  chroma_edges_p010_bd10_qp22 with 1 NxN derived chroma mode on the right
-  edge against 4), by the harness's `--model-only` runs.
+  With the choice at its reset settings, three of them would still reach
+  their floors and three would not (loop_handover_whole_range_saddle with 42
+  unsplit wins against 50, chroma_later_winner_every_size with no later
+  chroma mode at 32x32 against 2, and chroma_edges_p010_bd10_qp22 with 1 NxN
+  derived chroma mode on the right edge against 4), by the harness's
+  `--model-only` runs.
+- Where the children of a CU explore no split, the rough split choice can
+  take the CU to its split alone, and the rough costs favour small CUs on
+  stripe content. On the 64x64 quality picture of 60-degree stripes in
+  {2,3} the total J is 1.64 to 2.02 times the exhaustive search's at the four
+  QPs and both bit depths, against 1.50 to 1.75 with the parent rule on both
+  sides, and 1.80 to 2.25 in {2,4} (`make quality-tool`, `tpz_quality` with
+  `depth=2-3` and `depth=2-4`). Over the whole depth range, where target 3
+  is measured, the stripes keep their 64x64 CU.
+- An 8x8 CU whose chroma winner sits in loop slots 8 to 11 of lane 1 queues
+  its Cr commit two or more cycles after the next CU's first split-trial job,
+  which writes slot 8 of lane 1. The lanes hold a job back only against
+  commits already queued, so only the lane's own latency keeps that job from
+  overwriting the slot before the commit reads it. No test aims at this case,
+  and it was found by reading the design.
+- The test runner treats a `known=` tag that its table of exit codes lacks as
+  hiding every failure of that test, so a misspelt tag would hide a stream
+  mismatch.
 - The rough split choice adds 19,327 cells to tpz_rmd (403,319 at +185 ps in
   `make synth-unit`, against 383,992 at +293 ps, measured before the choice
   gained its parent condition), most of them the 85 rough costs that
   tpz_rmd_narrow keeps in flops. The worst path of that run goes from the
   state of tpz_rmd_score into the rough predictor, which the choice does not
-  touch, and the choice's own worst path had +471 ps. In `make synth`
-  tpz_rmd is 427,073 cells. tpz_tree_walk has a chain of buffers of about
+  touch. tpz_rmd_narrow alone is 18,832 cells (`make synth-unit`), and in
+  `make synth` tpz_rmd is TPZ_RMD_CELLS cells. tpz_tree_walk has a chain of buffers of about
   1 ns on the fanout of its depth register, and its worst path has +298 ps
   in `make synth-unit` on an earlier form of the reserve logic.
 - The loop path loads the next 8x8 CU in z-order ahead, and a loop job of

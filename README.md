@@ -338,8 +338,8 @@ Known weaknesses:
   take the CU to its split alone, and the rough costs favour small CUs on
   stripe content. On the 64x64 quality picture of 60-degree stripes in
   {2,3} the total J is 1.64 to 2.02 times the exhaustive search's at the four
-  QPs and both bit depths, against 1.50 to 1.75 with the parent rule on both
-  sides, and 1.80 to 2.25 in {2,4} (`make quality-tool`, `tpz_quality` with
+  QPs and both bit depths, and 1.80 to 2.25 in {2,4}, against 1.50 to 1.75
+  in both with `ROUGH_SPLIT` clear (`make quality-tool`, `tpz_quality` with
   `depth=2-3` and `depth=2-4`). Over the whole depth range, where target 3
   is measured, the stripes keep their 64x64 CU.
 - An 8x8 CU whose chroma winner sits in loop slots 8 to 11 of lane 1 queues

@@ -1336,18 +1336,18 @@ The fractal rows code 256x128 of a 256x192 mandelbrot picture at QP 27.
 ======================  =======  ======  =====  =====  ===================================
 Depth range, split      Budget   Period  Real   Count  Test
 ======================  =======  ======  =====  =====  ===================================
-{0,1}, split on         2,200    4,639   4,289  2,432  ``cycles_guard_noise_depth01``
-{0,1}, split on         2,200    5,466   5,297  2,432  ``cycles_guard_mandel_depth01``
-{0,1}, split on         2,200    4,681   4,478  2,432  ``second_candidate_64x64``
-{1,2}, split on         1,984    6,216   6,068  2,564  ``cycles_guard_noise_depth12``
-{1,2}, split on         1,984    6,843   6,847  2,564  ``cycles_guard_mandel_depth12``
-{1,2}, split on         1,984    4,882   4,979  2,564  ``tu_split_on`` (fractal, QP 27)
-{1,2}, split off        1,984    3,678   3,727  1,728  ``tu_split_off`` (fractal, QP 27)
-{2,3}, split on         2,600    7,996   7,908  2,590  ``cycles_guard_noise_depth23``
-{2,3}, split on         2,600    8,208   8,195  2,590  ``cycles_guard_mandel_depth23``
-{3,4}, split on         2,624    4,703   4,640  2,596  ``cycles_guard_noise_depth34``
-{3,4}, split on         2,624    4,613   4,624  2,596  ``cycles_guard_mandel_depth34``
-reset range, split on   2,900    6,769   6,038  2,432  ``cycles_target_noise_reset``
+{0,1}, split on         2,200    4,613   4,266  2,432  ``cycles_guard_noise_depth01``
+{0,1}, split on         2,200    4,670   4,578  2,432  ``cycles_guard_mandel_depth01``
+{0,1}, split on         2,200    4,066   3,763  2,432  ``second_candidate_64x64``
+{1,2}, split on         1,984    6,131   5,986  2,564  ``cycles_guard_noise_depth12``
+{1,2}, split on         1,984    6,061   5,951  2,564  ``cycles_guard_mandel_depth12``
+{1,2}, split on         1,984    4,356   4,282  2,176  ``tu_split_on`` (fractal, QP 27)
+{1,2}, split off        1,984    3,057   2,982  1,312  ``tu_split_off`` (fractal, QP 27)
+{2,3}, split on         2,600    7,598   7,512  2,590  ``cycles_guard_noise_depth23``
+{2,3}, split on         2,600    6,830   6,676  2,600  ``cycles_guard_mandel_depth23``
+{3,4}, split on         2,624    4,350   4,295  2,596  ``cycles_guard_noise_depth34``
+{3,4}, split on         2,624    4,266   4,282  2,596  ``cycles_guard_mandel_depth34``
+reset range, split on   2,900    6,769   5,938  2,432  ``cycles_target_noise_reset``
 ======================  =======  ======  =====  =====  ===================================
 
 The budgets are the architecture's rows for the worst case of each range
@@ -1370,20 +1370,20 @@ the other ranges stay within 3% of it:
 =============  ========================  ==============  ==============  ========================================
 Depth range    Period, mean              Worst period    Real, mean      Tests
 =============  ========================  ==============  ==============  ========================================
-{0,1}          4,887 to 5,182 (seed 1)   6,160 (seed 5)  4,625 to 4,793  ``cycles_guard_noise_seed*_depth01``
-{1,2}          6,467 to 6,640 (seed 1)   7,121 (seed 5)  6,343 to 6,469  ``cycles_guard_noise_seed*_depth12``
-{2,3}          8,071 to 8,144 (seed 7)   8,403 (seed 7)  7,971 to 8,047  ``cycles_guard_noise_seed*_depth23``
-{3,4}          4,677 to 4,756 (seed 1)   4,874 (seed 1)  4,623 to 4,673  ``cycles_guard_noise_seed*_depth34``
-reset range    6,733 to 7,030 (seed 8)   7,832 (seed 5)  6,331 to 6,450  ``cycles_target_noise_seed*_reset``
+{0,1}          4,863 to 5,155 (seed 1)   6,132 (seed 5)  4,602 to 4,770  ``cycles_guard_noise_seed*_depth01``
+{1,2}          6,381 to 6,553 (seed 1)   7,038 (seed 5)  6,260 to 6,386  ``cycles_guard_noise_seed*_depth12``
+{2,3}          7,674 to 7,746 (seed 7)   8,021 (seed 7)  7,579 to 7,657  ``cycles_guard_noise_seed*_depth23``
+{3,4}          4,328 to 4,402 (seed 1)   4,537 (seed 5)  4,279 to 4,325  ``cycles_guard_noise_seed*_depth34``
+reset range    6,709 to 6,878 (seed 1)   7,789 (seed 5)  6,185 to 6,269  ``cycles_target_noise_seed*_reset``
 =============  ========================  ==============  ==============  ========================================
 
 The seed in parentheses names the picture of the highest figure. The worst
 period is the longest steady-state period of any CTU over the eight pictures,
 and the count is the same as on the test picture in every range. On the
-fractal the worst periods are 6,107, 7,669, 9,064 and 5,628 cycles in {0,1},
+fractal the worst periods are 6,089, 7,419, 7,690 and 5,261 cycles in {0,1},
 {1,2}, {2,3} and {3,4}.
 
-On average over each picture the real cycles are 1.8 to 3.3 times the
+On average over each picture the real cycles are 1.6 to 3.0 times the
 count, so its check
 (``NominalCheck``) stays off. The count charges the schedule of the
 specification, and the hardware does not run that schedule yet:
@@ -1409,9 +1409,10 @@ The {2,3} period of the noise picture rose from 5,806 cycles under the
 earlier count, because the reserve lets the transform split trial run in
 more CUs while the count charges it beside the children. The rough split
 choice leaves the streams of that picture in the two-depth ranges unchanged.
-In those ranges it narrows the fractal's CUs only to their unsplit
-hypothesis, because the parents of the narrowed CUs have no 2Nx2N
-hypothesis, and this shortens the fractal's {2,3} period. The reset range
+On the fractal it takes many of the shallowest CUs of {0,1}, {1,2} and
+{2,3} to their split alone, which saves their unsplit search, and with it
+the fractal's periods are 4,670, 6,061 and 6,830 cycles in these ranges,
+against 5,440, 6,851 and 7,967 with ``ROUGH_SPLIT`` clear. The reset range
 also runs all five depths through tpz_rmd, whose 6,763 cycles per CTU at the
 largest caps (see Rough search) hold its period.
 

@@ -283,13 +283,15 @@ at the start of a CTU, and with ``ROUGH_SPLIT`` clear no choice is written.
 
 With the choice, ``make synth-unit SYN_UNIT=tpz_rmd`` gives 403,319 cells,
 53,681 um2 and +185 ps, against 408,096 cells, 54,383 um2 and +237 ps when a
-pass after the ranking decided the choices. tpz_rmd_narrow takes 18,677
-cells (2,444 um2) and 2,681 flops, most of them the costs. Its longest path
-runs from the climbing ``T`` through the decision into the choices of the
-candidate store, at +471 ps. The worst path of the unit runs from the state
-of tpz_rmd_score into the predictor's position registers, and the one
-before it from the SATD's 4x4 result into the sorter's costs, neither of
-which the choice touches.
+pass after the ranking decided the choices. tpz_rmd_narrow alone takes
+18,832 cells (2,453 um2) and 2,681 flops, most of them the costs. Behind the
+flat ports of ``make synth-unit`` its worst path runs without a register from
+the ``depth_max`` port through the decision to the choice outputs, which
+carry the 520 ps port delay at both ends and fail by 438.5 ps there. In the
+design that path starts at a configuration register and ends in the candidate
+store, and ``make synth`` finds no failing path in the unit's logic. The worst
+path of tpz_rmd runs from the state of tpz_rmd_score into the predictor's
+position registers, which the choice does not touch.
 
 Cycles per CTU
 ~~~~~~~~~~~~~~

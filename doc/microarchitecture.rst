@@ -289,9 +289,9 @@ flat ports of ``make synth-unit`` its worst path runs without a register from
 the ``depth_max`` port through the decision to the choice outputs, which
 carry the 520 ps port delay at both ends and fail by 438.5 ps there. In the
 design that path starts at a configuration register and ends in the candidate
-store, and ``make synth`` finds no failing path in the unit's logic. The worst
-path of tpz_rmd runs from the state of tpz_rmd_score into the predictor's
-position registers, which the choice does not touch.
+store. The ten worst paths of ``make synth`` all run from the state of
+tpz_rmd_score into the predictor's position registers, which the choice does
+not touch, and paths below those ten were not read.
 
 Cycles per CTU
 ~~~~~~~~~~~~~~

@@ -143,8 +143,8 @@ build.
 
 | Figure | Value | Target |
 |---|---|---|
-| Model self-tests | 467 passed, 0 failed | `make test-model` |
-| Top-level tests, bit-exact with all three invariants, 200-cycle latency and 10% stalls by default | 90 passed, 0 failed, 15 known failures (the cycle budgets below) | `make test-top` |
+| Model self-tests | 482 passed, 0 failed | `make test-model` |
+| Top-level tests, bit-exact with all three invariants, 200-cycle latency and 10% stalls by default | 92 passed, 0 failed, 16 known failures (the cycle budgets below) | `make test-top` |
 | tpz_rdo unit tests | 49 passed, 0 failed | `make test-rdo` |
 | tpz_rmd unit tests, with every rough split choice compared with the model and every CTU's cycles equal with `ROUGH_SPLIT` set and clear | 21 passed, 0 failed | `make test-rmd` |
 | tpz_fetch unit tests | 16 passed, 0 failed, 1 known failure (the P010 fetch budget below) | `make test-fetch` |
@@ -152,10 +152,10 @@ build.
 | Total J against the model's exhaustive search, one-CTU pictures at QP 22 / 27 / 32 / 37, BD 10 from P010 and BD 8 from 8-bit planar, reset settings (target 3: at most 1.04) | fractal of 64 iterations 1.39 / 1.36 / 1.28 / 1.44 and 1.31 / 1.26 / 1.46 / 1.44, random flat 8x8 blocks 1.19 / 1.16 / 1.39 / 1.29 and 1.20 / 1.50 / 1.38 / 1.30, 60-degree stripes of period 8 and noise 1.00 at every QP; 16 passed, 16 known failures | `make quality` |
 | The same with `ROUGH_SPLIT` clear, the search before the rough split choice | fractal 2.18 to 2.47, blocks 1.83 to 2.96, stripes and noise 1.00 | `make quality-tool` (`tpz_quality` with `rough_split=0`) |
 | The same in the model with both guard limits at 3,100, and at 65,535 | at 3,100: fractal 1.07 / 1.07 / 1.12 / 1.21 and 1.12 / 1.08 / 1.12 / 1.27, blocks 1.02 / 1.02 / 1.39 / 1.29 and 1.03 / 1.50 / 1.38 / 1.30; at 65,535: fractal 1.07 / 1.07 / 1.09 / 1.11 and 1.09 / 1.05 / 1.09 / 1.14, blocks 1.02 / 1.02 / 1.03 / 1.05 and 1.03 / 1.04 / 1.04 / 1.05; stripes and noise 1.00 at both | `make quality-tool` (`tpz_quality` with `guard=3100` and `guard=65535`) |
-| CTU period, test picture of 10-bit noise (noise_256x128, whose geq noise repeats a 14-row strip and has Cb equal to Cr) at QP 22, 200-cycle latency and 10% stalls, default guard limits, depths {3,4} / {2,3} / {1,2} / {0,1} / reset range (target 3,000) | mean 4,703 / 7,996 / 6,216 / 4,639 / 6,769, worst 4,784 / 8,206 / 6,349 / 4,739 / 6,959 cycles | `make test-top` (cycles_guard_noise_depth34, 23, 12, 01, cycles_target_noise_reset, cycles_period_noise_reset) |
-| The same on eight 256x128 pictures of seeded 10-bit noise (noise_seed1 to noise_seed8, geq's random state seeded in every row with st()), largest over the seeds | reset range: mean 6,717 to 6,899, worst 7,014 to 7,800 (largest seeds 8 and 5). The two-depth rows, searched as with `ROUGH_SPLIT` clear, were measured on the build before the rough split choice: mean 4,756 / 8,144 / 6,640 / 5,182, worst 4,874 / 8,401 / 7,120 / 6,159 cycles (seeds 1, 7, 1, 1 and 1, 7, 5, 5) | `make perf` (cycles_period_noise_seed*; cycles_guard_noise_seed* not run on this build) |
-| The same on the fractal at QP 27, {3,4} / {2,3} / {1,2} / {0,1} | mean 4,613 / 8,362 / 6,935 / 5,466, worst 5,628 / 9,061 / 7,669 / 6,107 cycles | `make test-top` (cycles_guard_mandel_*) |
-| Nominal count of the noise CTUs, and the encoder's real cycles from first job to last result | count 2,596 / 2,590 / 2,564 / 2,432 / 2,432, never above GUARD_FALLBACK; real 4,640 / 7,908 / 6,068 / 4,289 / 6,038 mean | `make test-top` (same tests, tpz_tree_chk) |
+| CTU period, test picture of 10-bit noise (noise_256x128, whose geq noise repeats a 14-row strip and has Cb equal to Cr) at QP 22, 200-cycle latency and 10% stalls, default guard limits, depths {3,4} / {2,3} / {1,2} / {0,1} / reset range (target 3,000) | mean 4,350 / 7,598 / 6,131 / 4,613 / 6,769, worst 4,403 / 7,731 / 6,254 / 4,718 / 6,950 cycles | `make test-top` (cycles_guard_noise_depth34, 23, 12, 01, cycles_target_noise_reset, cycles_period_noise_reset) |
+| The same on eight 256x128 pictures of seeded 10-bit noise (noise_seed1 to noise_seed8, geq's random state seeded in every row with st()), largest over the seeds | mean 4,402 / 7,746 / 6,553 / 5,155 / 6,878, worst 4,537 / 8,021 / 7,038 / 6,132 / 7,789 cycles (seeds 1, 7, 1, 1, 1 and 5, 7, 5, 5, 5) | `make perf` (cycles_guard_noise_seed*, cycles_target_noise_seed*_reset, cycles_period_noise_seed*_reset) |
+| The same on the fractal at QP 27, {3,4} / {2,3} / {1,2} / {0,1}, held in {2,3} / {1,2} / {0,1} to means of 6,868 / 5,942 / 4,693 and worst periods of 8,160 / 7,505 / 6,120 | mean 4,266 / 6,830 / 6,061 / 4,670, worst 5,261 / 7,690 / 7,419 / 6,089 cycles; the {1,2} mean misses its figure | `make test-top` (cycles_guard_mandel_*, cycles_period_mandel_*) |
+| Nominal count of the noise CTUs, and the encoder's real cycles from first job to last result | count 2,596 / 2,590 / 2,564 / 2,432 / 2,432, never above GUARD_FALLBACK; real 4,295 / 7,512 / 5,986 / 4,266 / 5,938 mean | `make test-top` (same tests, tpz_tree_chk) |
 | RDO lane latency of a chain job from the first prediction beat (accept + 4), 4x4 block path / 8x8 / 16x16 / 32x32 (limits 28, 64, 210) | 9 / 28 / 64 / 210 cycles, also behind one or two background blocks of any size, and the same from the first offer | `make test-rdo` (latency_*) |
 | Issue of a dependent job, result taken to job on the lane port (architecture: 2) | at most 2 cycles for every request offered before its result, 4 cycles for one offered after it, as chroma blocks and the next 32x32 block of a candidate still are | `make test-top` (tpz_tree_chk, a_issue_delay) |
 | 4x4 loop turn, first prediction beat of one loop job to that of a job spliced from it (architecture: 9) | 9 cycles, 10 for the second job of a lane's pair, also with blocks predicted on both lanes; asserted on every loop job whose original was loaded when it was taken | `make test-rdo` (loop_chain*) |
@@ -163,10 +163,11 @@ build.
 | tpz_rmd cycles per CTU with every list at 10, depths {0,1} / {1,2} / {2,3} / {3,4} / 0 to 4 | 2,628 / 2,618 / 2,623 / 2,890 / 6,763 at most, the same with `ROUGH_SPLIT` set and clear | `make test-rmd` (depth_*) |
 | Fetch period per CTU at 200-cycle latency, the mean over whole CTU pairs of a picture (descriptor of its second CTU to its last descriptor, or of its first CTU in a picture one CTU wide), 1280x128 with packed strides and the luma base on a 4 KB boundary (chroma 64 bytes past one, Cr 128 bytes in 8-bit planar), P010 / 8-bit planar | 1,324 / 1,648 against budgets of 1,296 / 1,664. The P010 budget is missed | `make test-fetch` (budget_p010, a known failure, and budget_planar8) |
 | Fetch period per CTU in the same measure at 200-cycle latency, over a sweep of 3,780 runs: sizes 64x512, 128x512, 192x512, 200x512, 256x512, 320x384, 640x192, 1000x128, 1216x128, 1280x128, 1352x128, 1920x128, 3840x64 and 4096x64; strides the packed stride plus 64k bytes for k from 0 to 64 on both planes together, and 70 random pairs per size and format drawn for this sweep, each stride the packed stride plus a random multiple of 64 bytes below 4,096; seven pictures a run with the luma base 0 to 384 bytes past a 4 KB boundary in steps of 64, Cb 64 and Cr 128 bytes further; worst rows, P010 / 8-bit planar | 1,376 / 1,680 at 1280x128, 1,444 / 1,702 at most over the swept sizes of an even number of CTU columns (128x512 / 256x512), 1,442 / 1,761 at 1216x128 and 2,615 / 3,248 at 64x512. The 8-bit budget held on 7,813 of the 13,230 8-bit pictures, among them every picture of an even number of CTU columns whose luma base is a multiple of 256 bytes, and on none of an odd number of CTU columns. The P010 budget held on 261 of the 13,230 P010 pictures, among them every picture of an even number of CTU columns up to 1,352 wide with both strides at 4,096 bytes. It was missed on every picture of 3840x64 and 4096x64, on every picture of an odd number of CTU columns except 64x512 with packed strides, and at every swept base of 1280x128 with packed strides (1,319 to 1,375). These figures are not bounds for other sizes, strides or bases, nor for the period of one CTU pair (see Known issues) | `make perf` (layout_*, the worst rows of the sweep) |
-| Whole design at 2,600 ps, slow corner, setup only, before placement with paths from `rst_n` cut (the reset net is not buffered yet), with clock uncertainty, transition, driving cell and load, 35 of 35 blocks synthesized (cells, flops, macros, area, worst slack) | 4,139,767 cells, 229,455 flops, 522 macros, 611,225 um2, -106.3 ps; table per unit in `doc/verification.rst` | `make synth` (steps `synth-elab`, `synth-blocks`, `synth-time`) |
+| Whole design at 2,600 ps, slow corner, setup only, before placement with paths from `rst_n` cut (the reset net is not buffered yet), with clock uncertainty, transition, driving cell and load, 35 of 35 blocks synthesized (cells, flops, macros, area, worst slack) | 4,137,475 cells, 229,276 flops, 522 macros, 610,954 um2, -106.3 ps; table per unit in `doc/verification.rst` | `make synth` (steps `synth-elab`, `synth-blocks`, `synth-time`) |
 | Place and route of tpz_out (11,460 cells), stock OpenROAD flow to detailed route, extracted parasitics, setup and hold at the slow (WC) and fast (BC) corners with `rst_n` timed | every net routed, no router DRC violation, setup +897.2 / +1,352.1 ps and hold +70.7 / +31.5 ps at WC / BC | `make pnr` |
 | Place and route of tpz_ctl, reset margin 3 | fails: detailed route runs out of memory at 15.8 GB under a 16 GB cap; after global route, setup +3.4 ps | `make pnr` (`PNR_UNITS=tpz_ctl PNR_CORES=2 PNR_MEMORY_KB=16000000`) |
-| Gate-level reset from X in Icarus, every control output known after reset | tpz_out routed netlist, 8 outputs; tpz_ctl synthesized netlist with the reset margin of 3, 4 outputs | `make gl-reset` (`GL_STAGE=synth` for tpz_ctl) |
+| Place and route of tpz_rmd_narrow (19,189 cells), the rough split choice of tpz_rmd, behind the flat ports of `make synth-unit` | every net routed, no router DRC violation, hold +75.3 / +31.2 ps at WC / BC, setup +551.1 ps at BC; setup fails by 458.7 ps at WC on the two paths from the `depth_max` port to the `choice_wr_value` ports, which carry the 520 ps port delay at both ends, and on no other endpoint (total -917.4 ps) | `make pnr` (`PNR_UNITS=tpz_rmd_narrow PNR_CORES=3`) |
+| Gate-level reset from X in Icarus, every control output known after reset | tpz_out routed netlist, 8 outputs; tpz_rmd_narrow routed netlist, 1 output; tpz_ctl synthesized netlist with the reset margin of 3, 4 outputs | `make gl-reset` (`PNR_UNITS=tpz_rmd_narrow` for tpz_rmd_narrow, `GL_STAGE=synth` for tpz_ctl) |
 | Formal proofs, unbounded | 5 of 5 proved | `make formal` |
 | Line / branch coverage of the RTL over the top-level tests | 97.4% / 97.6% | `make coverage` |
 | Test plan cover points hit | 44 of 44, none excluded | `make coverage` |
@@ -179,20 +180,18 @@ build.
 Targets not met:
 
 - Target 1 is missed by two to three times. With the default guard limits
-  the CTU period is 4,639 to 7,996 cycles on the test picture of 10-bit noise
-  at QP 22 and 4,613 to 8,362 on the fractal at QP 27 over the four two-depth
+  the CTU period is 4,350 to 7,598 cycles on the test picture of 10-bit noise
+  at QP 22 and 4,266 to 6,830 on the fractal at QP 27 over the four two-depth
   ranges (`make test-top`, cycles_guard_*, listed as known failures). Over
-  eight seeds of 256x128 noise the largest means were 4,756 to 8,144 and the
-  worst CTU 8,401 on the build before the rough split choice, which searched
-  these ranges as the current build does (`make perf`,
-  cycles_guard_noise_seed*, not run on this build). The best figures of
+  eight seeds of 256x128 noise the largest means are 4,402 to 7,746 and the
+  worst CTU 8,021 (`make perf`, cycles_guard_noise_seed*). The best figures of
   earlier builds were 4,901 to 6,776 on the noise picture. The 1920x1080
   picture of `make perf` ran at 6,668 cycles per CTU with a mean period of
   6,646, bit-exact, on an earlier build, and the two 3840x2160
   pictures of `make perf` (noise and fractal in {3,4}) have not been run to
   the end on this build.
 - The nominal count never exceeds GUARD_FALLBACK, but the real cycles of the
-  encoder are 1.8 to 3.2 times the count, so the guard does not bound the CTU
+  encoder are 1.6 to 3.0 times the count, so the guard does not bound the CTU
   time yet. tpz_tree's checker compares the two, and that assertion stays
   switched off, with the reason in its bind file. The count charges the
   schedule of the specification, which the hardware does not run yet (see
@@ -200,6 +199,18 @@ Targets not met:
   against that schedule. Ranges {2,3} and {1,2} therefore run more split
   trials and are slower than under the earlier fixed limits (5,806 and 4,901
   before).
+- The fractal's {1,2} period is longer than on an earlier build: a mean of
+  6,061 cycles against 5,942, with a worst CTU of 7,419 against 7,505
+  (`make test-top`, cycles_period_mandel_depth12, a known failure). Its
+  {2,3} and {0,1} periods are within the earlier figures (6,830 and 4,670
+  mean against 6,868 and 4,693). The rough split choice takes the shallowest
+  CUs of these ranges to their split alone where their children explore no
+  split, and tpz_tree hands over from one CU to the next sooner, 12 cycles
+  from the last result to the next CU's first job on average in {1,2}
+  (tpz_tree_chk in the same test). A 16x16 or 32x32 CU of {1,2} still runs
+  its chroma candidates in two groups after its luma decision, and running
+  that chroma beside the next CU's luma (see Features not built) is what the
+  rest of the gap needs.
 - The chain costs of the count (30, 66 and 212 cycles per 8x8, 16x16 and
   32x32 block) leave out the 4 cycles from a lane's accept to its first
   prediction beat, so the shortest real chains are 34, 70 and 216. They are
@@ -231,7 +242,10 @@ Targets not met:
   stripes at 33 degrees with a period of 15 samples come to 1.24 to 1.44 at
   the reset settings and 1.14 to 1.32 with no guard (`make quality-tool`, on
   a picture written outside the make targets), and all 35 modes in the rough
-  lists bring them to 0.99 to 1.06 in the copy of the model.
+  lists bring them to 0.99 to 1.06 in the copy of the model. The narrowing
+  of the shallowest CUs in two-depth ranges and the shorter handover in
+  tpz_tree leave the reset-range streams of the quality pictures as they
+  were.
 - The fetch budgets of 1,296 cycles per CTU in P010 and 1,664 in 8-bit
   planar hold only for some layouts. The P010 budget is missed on the
   1280x128 picture with packed strides and the luma base on a 4 KB boundary,

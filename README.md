@@ -288,9 +288,14 @@ Targets not met:
   a 400 um die, tried on a copy of the configuration, setup fails by 159.8
   ps after global route on the longer paths to `prdata` and detailed route
   again runs out of memory. Only tpz_out passes (`make pnr`, on the build
-  before the rough split choice, which does not touch tpz_out). tpz_rmd and
-  tpz_tree, which the rough split choice changes, are over 40,000 cells and
-  not in `make pnr` or `make gl-reset` (see Features not built).
+  before the rough split choice, which no later change touches). tpz_rmd and
+  tpz_tree, which the rough split choice and the shorter handover between
+  CUs change, are over 40,000 cells and not in `make pnr` or `make gl-reset`
+  (see Features not built). Of tpz_rmd, only tpz_rmd_narrow, which holds the
+  choice, was placed and routed on its own (`make pnr
+  PNR_UNITS=tpz_rmd_narrow`), and it fails setup only on its two paths from
+  port to port, which the flat-port top gives the 520 ps port delay at both
+  ends. No submodule of tpz_tree was placed.
 - The stitched timing run of `make synth` fails by 106.3 ps (total negative
   slack -2,085 ps), on paths from the state of tpz_rmd_score into the
   position registers of the rough predictor, which failed by 27.7 ps before

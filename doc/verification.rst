@@ -515,25 +515,24 @@ the check for those. The cut on ``rst_n`` is made in the pre-placement
 scripts of ``make synth`` alone, and ``make pnr`` times those paths.
 
 The figures below come from one uninterrupted ``make synth`` with
-``SYN_JOBS=2`` on the RTL of this revision, the rough split choice included,
-and on the constraints with clock uncertainty, a clock transition, a driving
-cell and an output load (see Place and route). All 35 blocks finished, and the
-stitched timing fails by 106.3 ps. The figures of ``make synth-unit`` below
-were taken before the constraints gained those terms, except where a row says
-otherwise.
+``SYN_JOBS=3`` on the RTL of this revision, and on the constraints with clock
+uncertainty, a clock transition, a driving cell and an output load (see Place
+and route). All 35 blocks finished, and the stitched timing fails by 106.3 ps.
+The figures of ``make synth-unit`` below were taken before the constraints
+gained those terms, except where a row says otherwise.
 
 =========  ========  =========  =======  ======  ==========  ======  =================
 Unit       Blocks    Cells      Flops    Macros  Area (um2)  Slack   Longest block run
 =========  ========  =========  =======  ======  ==========  ======  =================
-tpz_ctl    1 of 1    38,592     7,962    0       5,793       +1,291  1.5 min, 0.3 GB
-tpz_fetch  1 of 1    52,395     5,847    65      28,760      +1,244  0.9 min, 0.7 GB
-tpz_pre    1 of 1    84,502     6,717    0       10,061      +923    3.0 min, 1.4 GB
-tpz_rmd    5 of 5    427,073    28,542   16      53,889      -106    4.7 min, 3.1 GB
-tpz_tree   4 of 4    364,080    36,083   167     96,744      +58     9.7 min, 2.8 GB
-tpz_rdo    21 of 21  3,163,396  142,753  274     414,635     -25     4.2 min, 4.9 GB
+tpz_ctl    1 of 1    38,592     7,962    0       5,793       +1,291  1.3 min, 0.3 GB
+tpz_fetch  1 of 1    52,395     5,847    65      28,760      +1,244  0.7 min, 0.7 GB
+tpz_pre    1 of 1    84,502     6,717    0       10,061      +923    2.0 min, 1.4 GB
+tpz_rmd    5 of 5    427,549    28,542   16      53,935      -106    2.3 min, 3.1 GB
+tpz_tree   4 of 4    361,312    35,904   167     96,427      +58     5.4 min, 2.8 GB
+tpz_rdo    21 of 21  3,163,396  142,753  274     414,635     -25     3.0 min, 4.9 GB
 tpz_out    1 of 1    9,729      1,551    0       1,343       +1,608  0.2 min, 0.2 GB
 tpz_top    1 of 1    0          0        0       0           +864    0.0 min, 0.2 GB
-Total      35 of 35  4,139,767  229,455  522     611,225     -106
+Total      35 of 35  4,137,475  229,276  522     610,954     -106
 =========  ========  =========  =======  ======  ==========  ======  =================
 
 Slack is in ps at 2,600 ps, the worst over the endpoints in the unit, and the
@@ -547,8 +546,7 @@ The ten worst endpoints are position registers (``s1_pos``) of the rough
 predictor, on paths from the state of tpz_rmd_score (worst -106.3 ps, total
 negative slack -2,085 ps over the design). These paths failed by 27.7 ps
 before the clock uncertainty of 100 ps was added, and the rough split choice
-is not on them (tpz_rmd_narrow had +471 ps in ``make synth-unit`` before
-its parent condition was added). The
+is not on them. The
 lane predictors of tpz_rdo have -24.8 ps, against +94 ps before the
 uncertainty. Only the ten worst paths were read, all of them in tpz_rmd.
 

@@ -568,6 +568,7 @@ tpz_pre                   74,216     6,717   0       +449
 tpz_tree, edge stubbed    261,528    25,611  92      +196 (current constraints)
 tpz_rmd, before           410,977    26,177  16      +353
 tpz_rmd                   403,319    28,542  16      +185 (current constraints)
+tpz_rmd_narrow            18,832     2,681   0       -439 (current constraints, port to port)
 tpz_rdo_cache             12,893     726     48      +1,474
 tpz_rdo_pred              185,808    4,140   0       +602
 tpz_rdo_fwd               108,572    2,975   0       +499
@@ -585,10 +586,12 @@ tpz_rdo_transpose, flops  368,000    66,291  0       +781
 tpz_rdo_scratch           86,522     10,572  56      +621
 tpz_tree_lanes            134,621    12,294  0       +571
 tpz_tree_edge             104,805    12,262  75      +813
-tpz_tree_walk             22,838     1,805   0       +299 (current constraints)
-tpz_tree_fin              1,211      153     0       +1,284
+tpz_tree_walk             22,962     -       0       +285 (current constraints)
+tpz_tree_fin              1,264      -       0       +1,196 (current constraints)
+tpz_tree_eval             57,061     -       0       +691 (current constraints)
+tpz_tree_luma             9,892      -       0       +875 (current constraints)
 tpz_tree_chroma, before   8,534      593     0       +935
-tpz_tree_chroma           17,009     1,362   0       +769
+tpz_tree_chroma           17,728     -       0       +691 (current constraints)
 ========================  =========  ======  ======  ================
 
 tpz_rdo_loop came to 340,789 cells (+382 ps) on the RTL before its original

@@ -704,8 +704,10 @@ needs a perimeter of 800 um, where 40% utilization gives 245 um, so both units
 are placed on a die of 240 um by 240 um instead.
 
 The figures below are of ``make pnr``, tpz_out on the build before the rough
-split choice, which does not change it, and tpz_ctl on this revision with
-``PNR_UNITS=tpz_ctl PNR_CORES=3``. Slack is in ps at
+split choice, which no later change touches, tpz_ctl with
+``PNR_UNITS=tpz_ctl PNR_CORES=3`` on a revision whose tpz_ctl is the one of
+this revision, and tpz_rmd_narrow on this revision with
+``PNR_UNITS=tpz_rmd_narrow PNR_CORES=3``. Slack is in ps at
 2,600 ps on extracted parasitics, with the total negative slack in
 parentheses, and cells count every instance but fill and tap cells.
 
@@ -714,7 +716,19 @@ Unit     Cells    Unrouted  DRC  Setup WC      Hold WC     Setup BC      Hold BC
 =======  =======  ========  ===  ============  ==========  ============  =========
 tpz_out  11,460   0         0    +897.2 (0)    +70.7 (0)   +1,352.1 (0)  +31.5 (0)
 tpz_ctl  51,954   -         -    +2.9 (0)      +32.4 (0)   -             -
+narrow   19,189   0         0    -458.7        +75.3 (0)   +551.1 (0)    +31.2 (0)
+                                 (-917.4)
 =======  =======  ========  ===  ============  ==========  ============  =========
+
+The row named narrow is tpz_rmd_narrow, the rough split choice of tpz_rmd,
+placed and routed alone behind the flat-port top of ``make synth-unit``. Its
+flow took 41 minutes with three threads and 6.5 GB. Only two endpoints fail,
+the ``choice_wr_value`` outputs, on paths from the ``depth_max`` input that
+pass no register and carry the 520 ps port delay at both ends. In tpz_rmd that
+path starts at a configuration register and ends in the candidate store, so
+the wrapper's delays do not apply there, and ``make synth`` times it with the
+rest of tpz_rmd. The rest of tpz_rmd and every part of tpz_tree are not
+placed.
 
 tpz_ctl fails ``make pnr``, because its detailed route does not fit in
 12 GB. Its row gives the figures that the flow of ``make pnr`` reports after
@@ -742,6 +756,8 @@ the synthesized netlist of the same run instead. The routed netlist of tpz_out
 passes with its eight control outputs known (``make gl-reset-tpz_out``), and so
 does the synthesized netlist of tpz_ctl with pready, pslverr, irq and
 pic_valid (``make gl-reset-tpz_ctl GL_STAGE=synth``). The routed netlist of
+tpz_rmd_narrow passes with ``choice_wr_en`` known (``make gl-reset
+PNR_UNITS=tpz_rmd_narrow``). The routed netlist of
 tpz_ctl does not exist, because its route did not finish.
 
 The other units (tpz_fetch, tpz_pre, tpz_rmd, tpz_tree and tpz_rdo) are above

@@ -206,7 +206,7 @@ Test                                    What it shows
                                         {2,3}, {1,2} and {0,1} held to those of
                                         an earlier build (6,868 and 8,160,
                                         5,942 and 7,505, 4,693 and 6,120),
-                                        marked ``known=cycle-budget``
+                                        ``12`` marked ``known=cycle-budget``
 ``other_rank_every_size``               a candidate other than the first wins
                                         at 8x8, 16x16, 32x32 and 64x64, at
                                         least 10, 6, 5 and 3 times

@@ -86,7 +86,9 @@ hold every seeded noise picture to the largest figures of that build over the
 seeds. The harness compares the exact mean, which was 6,769.1 on the test
 picture (47,384 cycles over seven periods), so its mean budget is 6,769.2
 because a budget of 6,769 would fail the build the figure came from. Both sets
-are marked ``known=cycle-budget`` until the reset range is back within them.
+pass on the current build. ``cycles_period_mandel_depth23``, ``12`` and
+``01`` hold the fractal's periods in {2,3}, {1,2} and {0,1} in the same way,
+to the means and worst periods of the build with the choice as first built.
 The figures below come from these rows run on each build. All eight seeds
 ran on the build before the choice, where the largest mean is that of seed 8
 (6,898.7) and the largest worst that of seed 5. Only seed 8 ran on the build
@@ -99,7 +101,18 @@ before the rough split choice  6,769   6,959   ``cycles_period_noise_reset``
 before the rough split choice  6,899   7,800   ``cycles_period_noise_seed*_reset``
 choice as first built          6,830   7,487   ``cycles_period_noise_reset``
 choice as first built          7,030   7,701   ``cycles_period_noise_seed8_reset``
+current build                  6,769   6,950   ``cycles_period_noise_reset``
+current build                  6,878   7,789   ``cycles_period_noise_seed*_reset``
+choice as first built          6,868   8,160   ``cycles_period_mandel_depth23``
+choice as first built          5,942   7,505   ``cycles_period_mandel_depth12``
+choice as first built          4,693   6,120   ``cycles_period_mandel_depth01``
+current build                  6,830   7,690   ``cycles_period_mandel_depth23``
+current build                  6,061   7,419   ``cycles_period_mandel_depth12``
+current build                  4,670   6,089   ``cycles_period_mandel_depth01``
 =============================  ======  ======  ===========================
+
+Only ``cycles_period_mandel_depth12`` misses its figures on the current
+build, by its mean, and it is marked ``known=cycle-budget``.
 
 Top-level tests
 ---------------

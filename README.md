@@ -376,7 +376,7 @@ Known weaknesses:
   tpz_rmd_narrow keeps in flops. The worst path of that run goes from the
   state of tpz_rmd_score into the rough predictor, which the choice does not
   touch. tpz_rmd_narrow alone is 18,832 cells (`make synth-unit`), and in
-  `make synth` tpz_rmd is TPZ_RMD_CELLS cells. tpz_tree_walk has a chain of buffers of about
+  `make synth` tpz_rmd is 427,549 cells. tpz_tree_walk has a chain of buffers of about
   1 ns on the fanout of its depth register, and its worst path has +298 ps
   in `make synth-unit` on an earlier form of the reserve logic.
 - The loop path loads the next 8x8 CU in z-order ahead, and a loop job of

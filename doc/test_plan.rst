@@ -666,124 +666,128 @@ Results
 -------
 
 The table below is the top-level list of a ``.ci/run`` on the current build
-with ``CI_CORES=2``, two tests at a time with coverage counters on an
-otherwise idle machine, with the default guard limits of 2,600 unless
-a picture names others (90 passed and 0 failed with the same-streams check of
-the two ``latency*`` tests, and 15 known failures). Every test that compares streams is bit-exact with all three
+on eight cores, eight tests at a time with coverage counters, with the
+default guard limits of 2,600 unless a picture names others (92 passed and 0
+failed with the same-streams check of the two ``latency*`` tests, and 16 known
+failures). Every test that compares streams is bit-exact with all three
 invariants and the harness's own checks, every count stays within the
 picture's GUARD_FALLBACK, and the two ``latency*`` tests give identical
-streams. The fifteen cycle tests fail only their 3,000-cycle budgets and are
-listed as known failures. A dash means the test has no two CTUs of one
+streams. Fifteen cycle tests fail only their 3,000-cycle budgets, and
+``cycles_period_mandel_depth12`` only the mean period of an earlier build.
+All sixteen are listed as known failures. A dash means the test has no two CTUs of one
 picture in a row.
 
 ===========================================  ======  ====  ======  ======  ===========
 Test                                         Result  Wall  Cycles  Period      Nominal
                                                       (s)    /CTU             max/mean
 ===========================================  ======  ====  ======  ======  ===========
-``one_ctu_p010_bd10_qp32``                   PASS       9  17,403       -  2,600/2,600
-``one_ctu_planar8_bd8_qp22``                 PASS       9  18,715       -  2,600/2,600
-``flat_p010_bd8_qp27``                       PASS       6  15,730       -  2,508/2,508
-``two_wide_planar8_bd8_qp27``                PASS       9  12,570   7,405  2,596/2,596
-``one_wide_p010_bd8_qp37``                   PASS      12  12,750   7,818  2,594/2,593
-``mid_ctu_planar8_bd10_qp22``                PASS      24   7,074   5,453  2,598/2,065
-``mid_ctu_p010_bd10_qp51``                   PASS      20   7,019   5,435  2,598/2,065
-``noise_p010_bd10_qp22``                     PASS      76   6,957   6,560  2,600/2,445
-``noise_planar8_bd8_qp0``                    PASS       7  17,770       -  2,432/2,432
-``cellauto_planar8_bd8_stride4k``            PASS      14   9,792   6,820  2,544/2,460
-``gradients_720p_stripe_p010_bd10_qp27``     PASS      70   5,003   4,667  2,432/1,624
-``back_to_back``                             PASS      42   7,545   5,861  2,600/2,315
-``one_ctu_pictures``                         PASS      24   8,425       -  2,600/2,514
-``ring_reuse``                               PASS      34   7,419   5,324  2,600/2,238
-``apb_errors``                               PASS      23   8,106       -  2,600/2,502
-``apb_map``                                  PASS      13  12,671       -  2,600/2,554
-``apb_read_noise``                           PASS      11   9,839       -  2,600/2,513
-``latency20_seed1``                          PASS      30   7,100   5,912  2,598/2,242
-``latency200_seed2``                         PASS      31   7,155   5,890  2,598/2,242
-``reset_mid_traffic``                        PASS       1   7,741   5,382  2,600/2,124
-``ring_full_one_ctu``                        PASS     127  16,183       -  2,600/2,510
-``cycles_noise_depth34``                     KNOWN     16   5,758   4,703  2,596/2,596
-``cycles_noise_depth23``                     KNOWN     25   8,960   7,996  2,590/2,590
-``cycles_noise_depth12``                     KNOWN     20   7,162   6,216  2,564/2,564
-``second_candidate_64x64``                   PASS      29   5,155   4,681  2,432/2,432
-``flat_ties_mid``                            PASS      44   5,149   4,621  3,072/1,767
-``noise_clip_planar8_bd10_qp22``             PASS      14   5,136   3,904  2,596/2,035
-``edge_200x120_mandel_p010_bd10_qp32``       PASS      21   7,613   6,001  2,600/2,020
-``edge_200x120_noise_planar8_bd8_qp22``      PASS      18   6,270   4,888  2,594/2,033
-``edge_200x120_mid_p010_bd8_qp37``           PASS      13   4,798   4,002  2,596/2,035
-``edge_1080p_stripe_mandel_p010_bd10_qp27``  PASS     155   7,231   7,028  2,600/2,520
-``tu_split_on``                              PASS      17   6,087   4,882  2,564/1,774
-``tu_split_off``                             PASS      14   4,841   3,678  1,728/1,162
-``guard_not_reached``                        PASS      16  11,876  10,195  3,136/3,136
-``guard_split_only``                         PASS      13   9,733   8,067  2,240/2,240
-``guard_both``                               PASS      12   8,437   6,723  2,128/2,128
-``search_settings_back_to_back``             PASS      50   5,236   4,190  3,072/1,978
-``cycles_target_noise_reset``                KNOWN     23   8,209   6,769  2,432/2,432
-``cycles_target_noise_depth34``              KNOWN     16   5,758   4,703  2,596/2,596
-``cycles_target_noise_depth23``              KNOWN     25   8,960   7,996  2,590/2,590
-``cycles_target_noise_depth12``              KNOWN     20   7,162   6,216  2,564/2,564
-``cycles_period_noise_reset``                PASS      28   8,209   6,769  2,432/2,432
-``other_rank_every_size``                    PASS      36   4,600   3,978  2,816/1,985
-``chroma34_depth24``                         PASS      33  12,076  10,704  3,264/3,264
-``unsplit_wins_depth01``                     PASS      30   5,201   4,706  2,432/2,432
-``unsplit_wins_depth12``                     PASS      39   7,261   6,783  2,816/2,816
-``loop_handover_depth24_mandel``             PASS      33  12,226  11,041  3,264/3,264
-``loop_handover_whole_range_saddle``         PASS      47  17,244  15,814  6,556/6,556
-``chroma_later_winner_every_size``           PASS      12   5,580   6,689  3,072/2,095
-``chroma_nxn_derived_mode``                  PASS       7   9,290       -  3,072/3,072
-``chroma_edges_p010_bd10_qp22``              PASS      20  14,007   9,536  6,556/4,249
-``chroma_edges_planar8_bd8_qp32``            PASS      15  10,770   8,601  3,264/2,781
-``rough_split_split_ripple``                 PASS      28  10,238   8,875  3,076/3,076
-``rough_split_fallback_mandel``              PASS      39   7,052   6,187  2,184/2,168
-``rough_split_unsplit_mandel``               PASS      31  11,004   9,762  4,354/3,510
-``rough_split_margin0_mandel``               PASS      24   8,470   7,129  2,688/2,636
-``rough_split_margin15_mandel``              PASS      44  16,277  15,077  6,360/5,884
-``rough_split_off_on_saddle``                PASS      44   7,839   7,086  2,596/2,513
-``rough_split_edge_mandel``                  PASS      56   6,876   5,759  2,600/2,017
-``rough_split_depth04_mandel``               PASS      37  12,007  11,352  5,080/4,014
-``rough_split_depth13_mandel``               PASS      87  10,693  10,461  5,200/3,720
-``rough_split_depth24_saddle``               PASS      96  10,935  10,631  4,220/3,306
-``rough_split_one_ctu``                      PASS       9  12,534       -  2,600/2,588
-``rough_split_back_to_back``                 PASS      57   7,025   5,870  2,600/2,186
-``guard_floor_limits``                       PASS      24   5,629   5,042  3,072/1,992
-``cycles_guard_noise_depth34``               KNOWN     16   5,758   4,703  2,596/2,596
-``cycles_guard_noise_depth23``               KNOWN     26   8,960   7,996  2,590/2,590
-``cycles_guard_noise_depth12``               KNOWN     20   7,162   6,216  2,564/2,564
-``cycles_guard_noise_depth01``               KNOWN     16   5,608   4,639  2,432/2,432
-``cycles_guard_mandel_depth34``              KNOWN     16   5,680   4,613  2,596/2,596
-``cycles_guard_mandel_depth23``              KNOWN     26   9,382   8,362  2,590/2,590
-``cycles_guard_mandel_depth12``              KNOWN     22   7,938   6,935  2,564/2,564
-``cycles_guard_mandel_depth01``              KNOWN     18   6,431   5,466  2,432/2,432
-``random_mixed_seed101``                     PASS      14   5,686   4,380  3,072/2,181
-``random_mixed_seed102``                     PASS      14   4,804   2,999  2,636/1,696
-``random_mixed_seed103``                     PASS      16   5,576   3,442  3,136/2,482
-``random_mixed_seed104``                     PASS      11   5,290   2,956  3,072/2,496
-``random_spec33_seed201``                    PASS      13   4,622   3,256  3,072/2,160
-``random_spec33_seed202``                    PASS      13   4,639   2,346  3,072/2,184
-``random_spec33_seed203``                    PASS      11   4,430   1,964  2,596/1,742
-``random_spec44_seed301``                    PASS      12   4,214   1,989  3,072/2,172
-``random_spec44_seed302``                    PASS      14   5,013   3,638  3,072/2,640
-``random_spec44_seed303``                    PASS      13   4,632   3,326  3,072/2,640
-``random_flat_seed401``                      PASS      10   3,431   1,980  3,072/1,998
-``random_flat_seed402``                      PASS      10   3,609   2,007  3,072/1,508
-``tu_split_depth33_rdo2``                    PASS       4  10,338       -  3,072/3,072
-``nxn_spec_stripes_p010_bd10_qp22``          PASS      11   7,788   5,995  3,072/3,072
-``nxn_spec_stripes_planar8_bd8_qp37``        PASS      10   7,447   5,866  3,072/3,072
-``nxn_only_stripes_p010_bd8_qp30``           PASS       9   6,310   4,840  3,072/3,072
-``nxn_edge_stripes_planar8_bd10_qp45``       PASS      15   5,434   4,193  3,072/2,250
-``nxn_guard_stripes_p010_bd10_qp27``         PASS      16   5,706   4,725  2,596/2,596
-``split8_stripes_p010_bd10_qp27``            PASS      17  12,251  10,668  3,136/3,136
-``split8_stripes_planar8_bd8_qp17``          PASS      10   6,942   5,705  3,072/3,072
-``split8_rdo1_stripes_planar8_bd10_qp32``    PASS      16  11,542  10,068  3,136/3,136
-``split8_stripes_p010_bd8_qp12``             PASS      10   7,158   5,712  3,072/3,072
-``split8_off_stripes_p010_bd8_qp37``         PASS      16   9,540   7,909  2,240/2,240
-``split8_off_stripes_planar8_bd10_qp22``     PASS      10   6,157   4,996  2,176/2,176
-``speculation_one_ctu``                      PASS       7   9,033       -  3,072/3,072
-``speculation_back_to_back``                 PASS      22   7,898   7,151  3,136/3,090
-``random_stripes34_seed901``                 PASS      17   5,714   4,503  3,072/2,976
-``random_stripes23_seed902``                 PASS      25   8,134   5,842  2,912/2,286
-``random_init_seed3``                        PASS       6  17,403       -  2,600/2,600
-``random_init_seed11``                       PASS       4  11,119       -  2,596/2,596
-``random_init_seed17``                       PASS       6   7,796       -  3,072/3,072
+``one_ctu_p010_bd10_qp32``                   PASS      17  17,060       -  2,600/2,600
+``one_ctu_planar8_bd8_qp22``                 PASS      18  18,366       -  2,600/2,600
+``flat_p010_bd8_qp27``                       PASS      16  15,686       -  2,508/2,508
+``two_wide_planar8_bd8_qp27``                PASS      24  12,326   7,175  2,596/2,596
+``one_wide_p010_bd8_qp37``                   PASS      24  12,509   7,607  2,594/2,593
+``mid_ctu_planar8_bd10_qp22``                PASS      44   6,975   5,357  2,598/2,065
+``mid_ctu_p010_bd10_qp51``                   PASS      48   6,924   5,340  2,598/2,065
+``noise_p010_bd10_qp22``                     PASS     104   6,903   6,508  2,600/2,445
+``noise_planar8_bd8_qp0``                    PASS      16  17,657       -  2,432/2,432
+``cellauto_planar8_bd8_stride4k``            PASS      30   9,765   6,817  2,544/2,460
+``gradients_720p_stripe_p010_bd10_qp27``     PASS     116   4,961   4,626  2,432/1,624
+``back_to_back``                             PASS      61   7,393   5,734  2,600/2,315
+``one_ctu_pictures``                         PASS      31   8,296       -  2,600/2,514
+``ring_reuse``                               PASS      44   7,300   5,229  2,600/2,238
+``apb_errors``                               PASS      27   8,006       -  2,600/2,502
+``apb_map``                                  PASS      15  12,506       -  2,600/2,554
+``apb_read_noise``                           PASS      12   9,708       -  2,600/2,513
+``latency20_seed1``                          PASS      36   6,939   5,777  2,598/2,242
+``latency200_seed2``                         PASS      37   6,994   5,761  2,598/2,242
+``reset_mid_traffic``                        PASS       2   7,623   5,283  2,600/2,124
+``ring_full_one_ctu``                        PASS     183  16,181       -  2,600/2,510
+``cycles_noise_depth34``                     KNOWN     18   5,402   4,350  2,596/2,596
+``cycles_noise_depth23``                     KNOWN     32   8,561   7,598  2,590/2,590
+``cycles_noise_depth12``                     KNOWN     24   7,078   6,131  2,564/2,564
+``second_candidate_64x64``                   PASS      32   4,483   4,066  2,432/2,094
+``flat_ties_mid``                            PASS      56   5,010   4,484  3,072/1,767
+``noise_clip_planar8_bd10_qp22``             PASS      18   4,910   3,696  2,596/2,035
+``edge_200x120_mandel_p010_bd10_qp32``       PASS      28   7,274   5,637  2,600/2,015
+``edge_200x120_noise_planar8_bd8_qp22``      PASS      23   6,084   4,708  2,594/2,033
+``edge_200x120_mid_p010_bd8_qp37``           PASS      18   4,444   3,668  2,596/2,035
+``edge_1080p_stripe_mandel_p010_bd10_qp27``  PASS     212   7,108   6,905  2,600/2,520
+``tu_split_on``                              PASS      19   5,390   4,356  2,176/1,611
+``tu_split_off``                             PASS      14   4,107   3,057    1,312/950
+``guard_not_reached``                        PASS      21  11,375   9,698  3,136/3,136
+``guard_split_only``                         PASS      16   9,249   7,571  2,240/2,240
+``guard_both``                               PASS      16   8,056   6,344  2,128/2,128
+``search_settings_back_to_back``             PASS      57   4,927   3,931  3,072/1,901
+``cycles_target_noise_reset``                KNOWN     29   8,196   6,769  2,432/2,432
+``cycles_target_noise_depth34``              KNOWN     18   5,402   4,350  2,596/2,596
+``cycles_target_noise_depth23``              KNOWN     29   8,561   7,598  2,590/2,590
+``cycles_target_noise_depth12``              KNOWN     23   7,078   6,131  2,564/2,564
+``cycles_period_noise_reset``                PASS      28   8,196   6,769  2,432/2,432
+``other_rank_every_size``                    PASS      34   4,235   3,825  2,432/1,860
+``chroma34_depth24``                         PASS      32  10,140   8,806  3,264/3,148
+``unsplit_wins_depth01``                     PASS      38   5,175   4,679  2,432/2,432
+``unsplit_wins_depth12``                     PASS      48   7,172   6,692  2,816/2,816
+``loop_handover_depth24_mandel``             PASS      41  11,900  10,717  3,264/3,264
+``loop_handover_whole_range_saddle``         PASS      56  16,895  15,459  6,556/6,556
+``chroma_later_winner_every_size``           PASS      14   5,474   6,590  3,072/2,095
+``chroma_nxn_derived_mode``                  PASS       9   9,028       -  3,072/3,072
+``chroma_edges_p010_bd10_qp22``              PASS      24  13,687   9,256  6,556/4,249
+``chroma_edges_planar8_bd8_qp32``            PASS      19  10,504   8,315  3,264/2,781
+``rough_split_split_ripple``                 PASS      35   9,964   8,607  3,076/3,076
+``rough_split_fallback_mandel``              PASS      52   6,998   6,150  2,184/2,168
+``rough_split_unsplit_mandel``               PASS      38  10,846   9,600  4,354/3,510
+``rough_split_margin0_mandel``               PASS      29   8,433   7,092  2,688/2,636
+``rough_split_margin15_mandel``              PASS      55  15,984  14,774  6,360/5,884
+``rough_split_off_on_saddle``                PASS      54   7,756   6,999  2,596/2,513
+``rough_split_edge_mandel``                  PASS      73   6,652   5,525  2,600/2,018
+``rough_split_depth04_mandel``               PASS      47  11,755  11,062  5,080/4,014
+``rough_split_depth13_mandel``               PASS     108  10,366  10,122  5,200/3,720
+``rough_split_depth24_saddle``               PASS     100   8,963   8,677  4,220/3,195
+``rough_split_one_ctu``                      PASS      12  12,313       -  2,600/2,588
+``rough_split_back_to_back``                 PASS      70   6,768   5,585  2,600/2,187
+``guard_floor_limits``                       PASS      30   5,369   4,787  3,072/1,990
+``cycles_guard_noise_depth34``               KNOWN     18   5,402   4,350  2,596/2,596
+``cycles_guard_noise_depth23``               KNOWN     29   8,561   7,598  2,590/2,590
+``cycles_guard_noise_depth12``               KNOWN     24   7,078   6,131  2,564/2,564
+``cycles_guard_noise_depth01``               KNOWN     18   5,581   4,613  2,432/2,432
+``cycles_guard_mandel_depth34``              KNOWN     21   5,330   4,266  2,596/2,596
+``cycles_guard_mandel_depth23``              KNOWN     28   7,702   6,830  2,600/2,594
+``cycles_guard_mandel_depth12``              KNOWN     24   6,966   6,061  2,564/2,256
+``cycles_guard_mandel_depth01``              KNOWN     20   5,730   4,670  2,432/2,162
+``cycles_period_mandel_depth23``             PASS      27   7,702   6,830  2,600/2,594
+``cycles_period_mandel_depth12``             KNOWN     22   6,966   6,061  2,564/2,256
+``cycles_period_mandel_depth01``             PASS      18   5,730   4,670  2,432/2,162
+``random_mixed_seed101``                     PASS      16   5,469   4,145  3,072/2,181
+``random_mixed_seed102``                     PASS      17   4,556   2,698  2,636/1,694
+``random_mixed_seed103``                     PASS      20   5,399   3,322  3,136/2,482
+``random_mixed_seed104``                     PASS      13   5,190   2,886  3,072/2,496
+``random_spec33_seed201``                    PASS      15   4,310   3,002  3,072/2,160
+``random_spec33_seed202``                    PASS      17   4,354   2,136  3,072/2,184
+``random_spec33_seed203``                    PASS      14   4,132   1,784  2,596/1,742
+``random_spec44_seed301``                    PASS      17   4,152   1,961  3,072/2,172
+``random_spec44_seed302``                    PASS      17   4,920   3,549  3,072/2,640
+``random_spec44_seed303``                    PASS      16   4,560   3,257  3,072/2,640
+``random_flat_seed401``                      PASS      13   3,383   1,954  3,072/1,998
+``random_flat_seed402``                      PASS      14   3,496   1,942  3,072/1,508
+``tu_split_depth33_rdo2``                    PASS       5   9,929       -  3,072/3,072
+``nxn_spec_stripes_p010_bd10_qp22``          PASS      15   7,540   5,743  3,072/3,072
+``nxn_spec_stripes_planar8_bd8_qp37``        PASS      14   7,193   5,623  3,072/3,072
+``nxn_only_stripes_p010_bd8_qp30``           PASS      12   6,194   4,723  3,072/3,072
+``nxn_edge_stripes_planar8_bd10_qp45``       PASS      19   5,263   4,030  3,072/2,250
+``nxn_guard_stripes_p010_bd10_qp27``         PASS      19   5,364   4,378  2,596/2,596
+``split8_stripes_p010_bd10_qp27``            PASS      22  11,767  10,186  3,136/3,136
+``split8_stripes_planar8_bd8_qp17``          PASS      13   6,496   5,255  3,072/3,072
+``split8_rdo1_stripes_planar8_bd10_qp32``    PASS      20  11,071   9,601  3,136/3,136
+``split8_stripes_p010_bd8_qp12``             PASS      11   6,744   5,295  3,072/3,072
+``split8_off_stripes_p010_bd8_qp37``         PASS      16   9,066   7,434  2,240/2,240
+``split8_off_stripes_planar8_bd10_qp22``     PASS      10   5,709   4,549  2,176/2,176
+``speculation_one_ctu``                      PASS       9   8,688       -  3,072/3,072
+``speculation_back_to_back``                 PASS      25   7,557   6,765  3,136/3,090
+``random_stripes34_seed901``                 PASS      23   5,574   4,375  3,072/2,976
+``random_stripes23_seed902``                 PASS      26   7,776   5,552  2,912/2,286
+``random_init_seed3``                        PASS       8  17,060       -  2,600/2,600
+``random_init_seed11``                       PASS       5  10,722       -  2,596/2,596
+``random_init_seed17``                       PASS       7   7,516       -  3,072/3,072
 ===========================================  ======  ====  ======  ======  ===========
 
 In the cycle tests the encoder's real cycles from a CTU's first job to its

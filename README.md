@@ -172,8 +172,8 @@ build.
 | Line / branch coverage of the RTL over the top-level tests | 97.4% / 97.6% | `make coverage` |
 | Test plan cover points hit | 44 of 44, none excluded | `make coverage` |
 | Mutants of tpz_ctl, tpz_fetch, tpz_rmd, tpz_rdo, tpz_tree and tpz_out (27 rows) | 23 killed (6 of them by bounded formal checks), 2 proved equivalent by eqy (2, 30), 2 waived (17, 37) | `make mutants` |
-| Whole CI run (`.ci/run`) in a fresh clone with an empty HOME, with `CI_CORES=2` (two make and test jobs) on an otherwise idle 8-core machine | 45 minutes (checks 1,791 s, formal 11 s, mutants 880 s), 710 passed and 0 failed over every test program, 31 known failures | |
-| Mutant phase of the same run, with ccache | 880 s, 27 of 27 passed: unmutated builds 125 s, top-level rows 42 to 61 s, tpz_rdo rows 33 to 135 s | `make mutants JOBS=2` |
+| Whole CI run (`.ci/run`) in a fresh clone with an empty HOME, eight make and test jobs on an 8-core machine | 17.6 minutes (checks 639 s, formal 26 s, mutants 389 s), 726 passed and 0 failed over every test program, 33 known failures | |
+| Mutant phase of the same run, with ccache | 389 s, 27 of 27 passed: unmutated builds 80 s, top-level rows 49 to 74 s, tpz_rdo rows 45 to 200 s | `make mutants JOBS=8` |
 
 ## Known issues
 
@@ -402,13 +402,14 @@ Known weaknesses:
   tpz_tree comes to 261,888 cells with its edge maps stubbed (`make
   synth-unit`, on the constraints with clock uncertainty).
 - tpz_rdo is 3,163,396 of the design's 4,139,767 cells (`make synth`).
-- `.ci/run` has been run with `CI_CORES=2`, which limits make and the test
-  lists to two jobs, in 45 minutes on an otherwise idle 8-core machine, but
-  not on a machine with only 2 cores. Its first phase (1,791 s) is bound by
-  the top-level lists with coverage counters, whose longest tests are
-  edge_1080p_stripe_mandel_p010_bd10_qp27 (155 s), ring_full_one_ctu
-  (127 s), rough_split_depth24_saddle (96 s) and rough_split_depth13_mandel
-  (87 s).
+- `.ci/run` was last run on this build with eight jobs on an 8-core machine,
+  in 17.6 minutes. It has not been run on this build with `CI_CORES=2`, which
+  took 45 minutes on the build before, nor ever on a machine with only 2
+  cores. Its first phase (639 s) is bound by the top-level lists with
+  coverage counters, whose longest tests are
+  edge_1080p_stripe_mandel_p010_bd10_qp27 (212 s), ring_full_one_ctu
+  (183 s), gradients_720p_stripe_p010_bd10_qp27 (116 s) and
+  rough_split_depth13_mandel (108 s).
 - The tests cycles_target_noise_depth34, 23 and 12 code the same streams as
   cycles_guard_noise_depth34, 23 and 12 and hold a different figure of the
   same runs (cycles per CTU from PUSH against the worst period), so about two
